@@ -1,0 +1,29 @@
+# Unit testbench of the ingress parser (cocotb, Verilator)
+
+REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+BUILD_DIR ?= $(REPO_ROOT)/build/rxp/rx_parse
+
+SIM ?= verilator
+TOPLEVEL_LANG = verilog
+COCOTB_TOPLEVEL = edy_rx_parse
+COCOTB_TEST_MODULES = test_rx_parse
+
+VERILOG_SOURCES = $(addprefix $(REPO_ROOT)/,$(shell cat $(REPO_ROOT)/rtl/ingress/rx_parse.f)) \
+  $(REPO_ROOT)/rtl/bind/edy_rx_parse_chk.sv
+
+SIM_BUILD = $(BUILD_DIR)/sim_build
+COCOTB_RESULTS_FILE = $(BUILD_DIR)/results.xml
+COMPILE_ARGS += --assert -Wno-fatal -Wno-lint -Wno-style
+# Registers without reset start from random values
+COMPILE_ARGS += --x-assign unique --x-initial unique
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(RANDOM_SEED)
+RANDOM_SEED ?= 1
+
+# Line, branch and toggle coverage into BUILD_DIR/coverage.dat
+ifeq ($(RTL_COVERAGE),1)
+  COMPILE_ARGS += --coverage-line --coverage-toggle
+  COCOTB_PLUSARGS += +verilator+coverage+file+$(BUILD_DIR)/coverage.dat
+endif
+export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
