@@ -1,0 +1,209 @@
+Egress arbiter and local completer
+==================================
+
+The egress (``edy_tx_arb``, one per side) builds the controller's 512-bit TX stream from five
+sources: crossing posted writes from the far ordering queue, posted writes of the atomic engine,
+requests from the tracker, rewritten completions and local completions. It packs up to two TLPs
+per beat, sends posted writes strictly in sequence order, holds requests and completions behind
+the writes they must not pass, splits writes to this side's max payload size and keeps within the
+controller's credits. The local completer (``edy_lcq``, one per side) answers the requests that
+the bridge completes itself.
+
+Pipeline
+--------
+
+A TLP takes three cycles from the head of its source to the TX port.
+
+1. Every source feeds a two-entry head queue. On the way in we work out what the scheduler needs:
+   the header as it will be sent, the payload length, the first payload dword's place in its row,
+   the row count and the data credits. The queue's ready is its own ``not full``, so no source
+   waits on the scheduler's decision.
+2. The scheduler (``edy_tx_sched``) decides what the next beat carries, pops the heads and rows
+   it uses and registers them.
+3. The packer (``edy_tx_pack``) rotates the rows into place, lays the headers over the first
+   dwords and writes the beat into a four-beat queue toward the controller. The scheduler only
+   issues a beat when that queue has room for it and for the beat ahead of it, so ``ready`` from
+   the controller goes no further than the queue.
+
+Packing
+-------
+
+A beat carries the rest of the TLP already open, or a new TLP in segment 0. When that TLP ends in
+segment 0, a second new TLP of another class, or the next TLP of the same source, starts in
+segment 1.
+
+Payload comes in address-aligned rows. For one TLP the distance between a payload dword's place in
+its row and its place in the beat is the same in every beat, so each TLP in a beat needs one
+rotator over a two-row window: the row it read last (kept in a carry register) and the row it
+reads now. The first beat may read two rows. After that a TLP reads one row per beat until its
+rows are used up. A 512-byte write at any alignment therefore takes 8.5 beats, because the next
+write can start in the beat where it ends.
+
+For example, a 3DW write of 128 dwords at offset 0x04 has its first payload dword at row dword 1.
+In a beat that starts with its header, beat dword 3 takes row dword 1, so every beat of this TLP
+shows dword *k* = window dword *k* + 14, the window being (carry, new row). Its ninth beat ends in
+segment 0 at dword 2 and the next write starts at dword 8.
+
+Headers are encoded from the decoded fields. Memory requests below 4 GiB go out with 3DW headers,
+others with 4DW, and TD is always cleared because the controller has checked and stripped the
+digest. AtomicOp operands come from the tracker in wire order and are placed like a row that
+starts at dword 0.
+
+Order and stamps
+----------------
+
+Posted writes carry the sequence number that the far ordering queue or the atomic engine gave
+them. The scheduler keeps the number it expects next and takes a posted head only when its number
+matches, so the two posted sources merge in order. ``tx_posted_sent`` counts a posted TLP when the
+controller takes the beat with its final ``eop``, and the last piece of a split write is the one
+that counts. Nullified and dropped writes count as sent.
+
+A request or completion records the posted count of its egress when it is made. It may start once
+``tx_posted_sent - stamp`` is not negative, as a signed 32-bit difference. We compare against a
+registered copy, so a new head waits one cycle. Completions that the bridge makes with
+Unsupported Request or Completer Abort status carry ``no_stamp`` and never wait.
+
+The classes take turns (posted, requests, completions), and the two completion sources take turns
+within theirs. Posted writes never wait for a stamp. The one exception to the turns is an abort
+from the rewriter (a completion with ``no_stamp``), which goes first, so a link-down flush is not
+held behind a posted backlog. The turns still put a posted write in segment 1 of such a beat, and a
+long write then owns the beats that follow.
+
+Credits
+-------
+
+Each class keeps consumed header and data counters. A TLP may start when, for both kinds,
+``(limit - (consumed + needed)) mod 2^W <= 2^(W-1)`` or the class is infinite, and its credits are
+taken at its start. The room ``limit - consumed`` is registered, so a class that took credit in one
+cycle sits out the next unless it is infinite. A nullified TLP keeps its credits. While
+``link_up`` is low the counters are held at zero, because flow control starts again when the link
+returns.
+
+Max payload splitting
+---------------------
+
+A crossing write longer than this side's max payload size (capped at 512 bytes) is sent in
+pieces. The first piece runs to the next max-payload boundary and the others are one max payload
+each, with the last taking the rest. The first piece keeps ``first_be``, the last keeps ``last_be``
+and the pieces between get 4'hF. A one-dword piece carries its enables in ``first_be`` with
+``last_be`` zero. The head stays in its queue until the last piece starts, and the next piece's
+address and length are kept in flops (``edy_tx_split``). A piece boundary is always a row
+boundary, so later pieces start at row dword 0.
+
+A write that must be split starts only when the ordering queue shows it whole and good
+(``oq_tx_row_tlp_done`` and not ``oq_tx_row_tlp_bad``). If it is whole and bad, we pop its header,
+drain its rows and count it as sent, so the far host sees none of it.
+
+Bad writes and nullify
+----------------------
+
+A write that needs no splitting goes cut-through, and a beat waits only for the rows it needs.
+Its own rows decide how it ends:
+
+* last row flagged bad: its last beat is marked ``nullify``;
+* a row flagged last before the header's row count (the parser closed it early on a link drop):
+  the next beat ends it at once with ``eop`` at dword 0 and ``nullify``;
+* no row flagged last at the header's count (more payload than the length field): it is
+  nullified and the extra rows are drained up to the flagged one.
+
+Link down
+---------
+
+While ``err_tx_down`` is high the egress starts no TLP. An open TLP ends in the next beat with
+``eop`` at dword 0 of segment 0 and ``nullify``. The heads of the request and completion sources
+and of the atomic engine are popped and dropped (a completion's rows too), one per source per
+cycle. The crossing posted source is not popped, because the far ordering queue flushes it, and
+its entries already in our head queue are dropped. The expected sequence number and
+``tx_posted_sent`` follow ``oq_tx_seq_count`` of the far queue, so they agree again when the side
+comes back. ``tx_err_idle`` is high when no TLP is open and the beat queue is empty.
+
+Local completer
+---------------
+
+``edy_lcq`` takes a request from the local queue only when its completion has a place in its
+four-entry queue. A register read (DEST_REG, memory read) goes to the register file at once, and
+its completion waits in order until the data returns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - completion
+   * - DEST_REG memory read of 1 or 2 DW
+     - CplD, byte count 4 or 8, lower address ``addr[6:0]``, data at dword ``addr[5:2]`` of the row, stamped with ``oq_lcq_seq_count``
+   * - DEST_REJECT memory read
+     - Cpl with the rejection status, byte count and lower address of the read, ``no_stamp``
+   * - DEST_SYNC memory read
+     - Cpl with Unsupported Request, byte count and lower address of the read, ``no_stamp``
+   * - any other request
+     - Cpl with the rejection status (Unsupported Request for DEST_SYNC), byte count 4, lower address 0, ``no_stamp``
+
+The completer ID is this side's own bus/device/function; requester ID, tag, TC and attributes come
+from the request.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/tx_arb`` runs on Verilator with the bound checkers. Its model
+builds the expected TLPs of every source from the stimulus (headers, payload, max payload pieces)
+and parses the TX stream back into TLPs. Posted TLPs must match in sequence order, requests in
+tracker order and completions in order per source. Every request or completion is checked against
+the writes that had left before it, and every TLP against the credits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - ``test_posted_alignment``
+     - writes of 1 to 128 DW at every dword offset, 3DW and 4DW
+   * - ``test_backpressure_cut_through``
+     - late rows, controller ``ready`` at 60%
+   * - ``test_two_per_beat``
+     - short requests and completions sharing beats
+   * - ``test_throughput_512``
+     - 100 back-to-back 512-byte writes at offsets 0, 4, 12, 60 and 252, with 3DW and 4DW headers
+   * - ``test_mps_split_128``, ``test_mps_split_256``
+     - splitting with its byte enables, mixed with requests
+   * - ``test_credits``
+     - starved credits, then credit returned a little at a time
+   * - ``test_stamps``
+     - requests and completions behind writes, with aborts
+   * - ``test_atomic_engine_writes``
+     - two posted sources merged by number
+   * - ``test_nullify_bad``
+     - bad and truncated writes, nullified or dropped
+   * - ``test_atomic_requests``
+     - AtomicOp operands of 1 to 8 DW
+   * - ``test_header_latency``
+     - a lone write reaches the TX port 3 cycles after it shows at the queue head
+   * - ``test_link_down``
+     - down in mid-TLP, discards, then fresh traffic
+   * - ``test_link_down_completion``
+     - down with a long completion open, its rows drained
+   * - ``test_reset_mid_traffic``
+     - reset in mid-traffic and traffic from the first cycle after it
+   * - ``test_random_mix``
+     - all sources, finite credits and backpressure
+   * - ``test_register_reads``, ``test_rejects``, ``test_mixed_backpressure``
+     - the local completer: data placement, byte counts and lower addresses, stamps
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - result
+   * - 100 writes of 512 bytes, any offset tried, controller always ready
+     - 850 beats in 853 cycles (8.5 beats per write)
+   * - posted header, queue head to TX port
+     - 3 cycles
+   * - synthesis of one ``edy_tx_arb`` alone, slow corner, 250 ps at every port
+     - 43,900 cells, 9,652 flops, 1.876 ns met with 33 ps to spare by the layout estimate
+
+The unit was synthesized on its own only. The scheduler's decision, from the head queues through
+the turn logic to the row registers and the row pops, is the longest path. At the top level those
+pops also feed the pointer logic of the ordering queue and the rewriter, so they need watching
+there.

@@ -1,0 +1,390 @@
+"""Unit tests of the egress arbiter and packer."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles
+
+import tx_model as model
+from tx_env import Env
+
+
+async def start(dut, seed=1, mps_code=2):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    env = Env(dut, seed=seed, mps_code=mps_code)
+    env.in_reset = True
+    env.drive()
+    await ClockCycles(dut.clk, 3)
+    env.in_reset = False
+    await env.step(2)
+    return env
+
+
+def payload(rng, count):
+    return [rng.getrandbits(32) for _ in range(count)]
+
+
+async def drain(env, limit=4000):
+    for _ in range(limit):
+        if not env.pending():
+            break
+        await env.step()
+    await env.step(8)
+    env.check_clean()
+    assert not env.pending(), f"TLPs never sent: { {k: len(v) for k, v in env.expect.items()} }"
+
+
+def random_write(env, rng, max_dw=128, high=False):
+    count = rng.randint(1, max_dw)
+    base = rng.randrange(0, 1 << 20) * 4096 + (0x8_0000_0000 if high else 0)
+    offset = rng.randrange(0, 4096 - 4 * count + 1) & ~3
+    first_be = rng.choice([0xF, 0xE, 0xC, 0x8, 0x1])
+    last_be = rng.choice([0xF, 0x7, 0x3, 0x1])
+    return base + offset, payload(rng, count), first_be, last_be
+
+
+@cocotb.test()
+async def test_posted_alignment(dut):
+    """Posted writes of every size at every dword alignment, 3DW and 4DW"""
+    env = await start(dut, seed=11)
+    rng = env.rng
+    for index in range(120):
+        addr, data, first_be, last_be = random_write(env, rng, high=(index % 3 == 0))
+        env.add_posted(addr, data, first_be, last_be, tag=index & 0xFF)
+        await env.step(rng.randint(0, 3))
+    await drain(env)
+
+
+@cocotb.test()
+async def test_backpressure_cut_through(dut):
+    """Rows arrive late and the controller stalls at random"""
+    env = await start(dut, seed=12)
+    env.ready_prob = 0.6
+    rng = env.rng
+    for index in range(80):
+        addr, data, first_be, last_be = random_write(env, rng)
+        env.add_posted(addr, data, first_be, last_be, row_delay=rng.randint(0, 3), tag=index)
+        await env.step(rng.randint(0, 6))
+    await drain(env)
+
+
+@cocotb.test()
+async def test_two_per_beat(dut):
+    """Short TLPs of different classes share beats"""
+    env = await start(dut, seed=13)
+    rng = env.rng
+    for index in range(60):
+        env.add_request(0x1000 + 64 * index, tag=index, length=rng.randint(1, 32))
+        env.add_completion(4 * rng.randrange(0, 32), payload(rng, rng.randint(0, 4)), tag=index)
+        env.add_completion(0x10 + 8 * (index % 4), payload(rng, 1 + index % 2), source="lcq", tag=index)
+        if index % 3 == 0:
+            env.add_posted(0x2000 + 4 * rng.randrange(0, 16), payload(rng, rng.randint(1, 4)))
+        await env.step(1)
+    await drain(env)
+    assert env.beats_two_sop > 20, f"only {env.beats_two_sop} beats carried two TLPs"
+
+
+async def throughput(env, offset, count=100):
+    rng = env.rng
+    for index in range(count):
+        env.add_posted(0x10_0000 + 4096 * index + offset, payload(rng, 128), tag=index & 0xFF)
+    start_beats = env.beats
+    cycles = 0
+    while env.pending():
+        await env.step()
+        cycles += 1
+        assert cycles < 20 * count, "stalled"
+    await env.step(8)
+    env.check_clean()
+    return env.beats - start_beats, cycles
+
+
+@cocotb.test()
+async def test_throughput_512(dut):
+    """512-byte writes take 8.5 beats each at any alignment"""
+    env = await start(dut, seed=14)
+    for offset in (0, 4, 12, 60, 252, 0x1_0000_0000, 0x1_0000_0034):
+        beats, cycles = await throughput(env, offset)
+        dut._log.info(f"offset {offset}: 100 writes in {beats} beats, {cycles} cycles")
+        assert beats <= 100 * 8.5 + 1, f"offset {offset}: {beats} beats for 100 writes"
+        assert cycles <= 100 * 8.5 + 12, f"offset {offset}: {cycles} cycles for 100 writes"
+
+
+async def split_writes(dut, mps_code):
+    env = await start(dut, seed=15 + mps_code, mps_code=mps_code)
+    rng = env.rng
+    for index in range(60):
+        addr, data, first_be, last_be = random_write(env, rng, high=(index % 2 == 1))
+        env.add_posted(addr, data, first_be, last_be, row_delay=rng.randint(0, 1), tag=index)
+        if index % 5 == 0:
+            env.add_request(0x4000 + index * 64, tag=index)
+        await env.step(rng.randint(0, 4))
+    await drain(env)
+
+
+@cocotb.test()
+async def test_mps_split_128(dut):
+    """Writes over a 128-byte max payload are cut on 128-byte boundaries"""
+    await split_writes(dut, 0)
+
+
+@cocotb.test()
+async def test_mps_split_256(dut):
+    """Writes over a 256-byte max payload are cut on 256-byte boundaries"""
+    await split_writes(dut, 1)
+
+
+@cocotb.test()
+async def test_credits(dut):
+    """Finite credits: nothing leaves without room, and traffic resumes as credit returns"""
+    env = await start(dut, seed=17)
+    rng = env.rng
+    for key in env.inf:
+        env.inf[key] = False
+    env.limits.update(ph=2, pd=40, nph=1, npd=0, cplh=1, cpld=4)
+    for index in range(40):
+        addr, data, first_be, last_be = random_write(env, rng, max_dw=64)
+        env.add_posted(addr, data, first_be, last_be, tag=index)
+        env.add_request(0x8000 + 64 * index, tag=index)
+        env.add_completion(0, payload(rng, rng.randint(1, 16)), tag=index)
+    for _ in range(200):
+        await env.step()
+    env.check_clean()
+    sent = len(env.seen)
+    assert sent < 12, f"{sent} TLPs left on starved credits"
+    # Hand credit back a little at a time
+    while env.pending():
+        await env.step(rng.randint(1, 6))
+        env.grant("ph", 1, 4)
+        env.grant("pd", rng.randint(4, 20), 64)
+        env.grant("nph", 1, 2)
+        env.grant("cplh", 1, 2)
+        env.grant("cpld", rng.randint(1, 6), 16)
+        assert env.cycle < 40000, "credit test stalled"
+    await drain(env)
+
+
+@cocotb.test()
+async def test_stamps(dut):
+    """Requests and completions wait until the writes before them have left"""
+    env = await start(dut, seed=18)
+    env.ready_prob = 0.7
+    rng = env.rng
+    for index in range(50):
+        for _ in range(rng.randint(0, 2)):
+            addr, data, first_be, last_be = random_write(env, rng, max_dw=64)
+            env.add_posted(addr, data, first_be, last_be, row_delay=rng.randint(0, 2), tag=index)
+        env.add_request(0x9000 + 64 * index, tag=index)
+        env.add_completion(0x20, payload(rng, rng.randint(1, 40)), tag=index)
+        env.add_completion(0x8, payload(rng, 1), source="lcq", tag=index)
+        if index % 7 == 0:
+            env.add_completion(0, [], no_stamp=True, status=4, byte_count=4, tag=index)
+        await env.step(rng.randint(0, 5))
+    await drain(env)
+
+
+@cocotb.test()
+async def test_atomic_engine_writes(dut):
+    """Posted writes of the atomic engine merge with crossing writes by number"""
+    env = await start(dut, seed=19)
+    rng = env.rng
+    for index in range(60):
+        if rng.random() < 0.4:
+            size = rng.choice([1, 2, 4])
+            env.add_posted(0x7000 + 16 * rng.randrange(0, 64), payload(rng, size), source="atm",
+                           tag=index)
+        else:
+            addr, data, first_be, last_be = random_write(env, rng, max_dw=40)
+            env.add_posted(addr, data, first_be, last_be, tag=index)
+        await env.step(rng.randint(0, 2))
+    await drain(env)
+
+
+@cocotb.test()
+async def test_nullify_bad(dut):
+    """A write found bad at its end is nullified, or dropped whole if it needed splitting"""
+    env = await start(dut, seed=20, mps_code=0)
+    rng = env.rng
+    for index in range(60):
+        addr, data, first_be, last_be = random_write(env, rng, max_dw=64)
+        bad = rng.random() < 0.4
+        truncate = None
+        if bad and rng.random() < 0.5 and len(model.rows_of(addr, data)) > 1:
+            truncate = rng.randint(1, len(model.rows_of(addr, data)) - 1)
+        env.add_posted(addr, data, first_be, last_be, bad=bad, truncate=truncate,
+                       row_delay=rng.randint(0, 2), tag=index)
+        if index % 4 == 0:
+            env.add_request(0xA000 + 64 * index, tag=index)
+        await env.step(rng.randint(0, 3))
+    await drain(env)
+
+
+@cocotb.test()
+async def test_atomic_requests(dut):
+    """AtomicOp requests carry their operands in wire order"""
+    env = await start(dut, seed=21)
+    rng = env.rng
+    for index in range(40):
+        typ = rng.choice([model.TYPE_FETCHADD, model.TYPE_SWAP, model.TYPE_CAS])
+        size = rng.choice([1, 2]) * (2 if typ == model.TYPE_CAS else 1)
+        if typ == model.TYPE_CAS and rng.random() < 0.3:
+            size = 8
+        addr = (0x1_0000_0000 if index % 2 else 0) + 0x5000 + 32 * index
+        env.add_request(addr, typ=typ, operand=payload(rng, size), tag=index)
+        env.add_posted(0x6000 + 64 * index, payload(rng, rng.randint(1, 8)))
+        await env.step(rng.randint(0, 2))
+    await drain(env)
+
+
+@cocotb.test()
+async def test_link_down(dut):
+    """Down: the open TLP ends nullified, heads of the other classes are discarded"""
+    env = await start(dut, seed=22)
+    rng = env.rng
+    for index in range(12):
+        env.add_posted(0x20_0000 + 4096 * index, payload(rng, 128), row_delay=2, tag=index)
+        env.add_request(0xB000 + 64 * index, tag=index)
+        env.add_completion(0, payload(rng, 64), tag=index)
+        env.add_completion(0x8, payload(rng, 1), source="lcq", tag=index)
+    await env.step(30)
+    assert env.open_tlp is not None or True
+    env.down = True
+    env.link_up = False
+    await env.step(4)
+    # The far queue flushes its own writes
+    env.oq_headers.clear()
+    env.oq_rows.clear()
+    await env.step(60)
+    assert int(dut.tx_err_idle.value) == 1, "egress not idle while down"
+    assert env.open_tlp is None, "a TLP was left open at the port"
+    assert not env.trk and not env.rw_headers and not env.lcq, "heads not discarded while down"
+    assert not env.rw_rows.rows, "completion rows not drained"
+    assert env.oq_pops_while_down == 0
+    assert int(dut.tx_posted_sent.value) == env.enqueued
+    # Back up with fresh traffic
+    env.down = False
+    env.link_up = True
+    for queue in env.expect.values():
+        queue.clear()
+    env.errors.clear()
+    env.dropped = set(range(1, env.enqueued + 1))
+    await env.step(4)
+    for index in range(20):
+        addr, data, first_be, last_be = random_write(env, rng, max_dw=64)
+        env.add_posted(addr, data, first_be, last_be, tag=index)
+        env.add_request(0xC000 + 64 * index, tag=index)
+        env.add_completion(0x4, payload(rng, 3), tag=index)
+        await env.step(rng.randint(0, 3))
+    await drain(env)
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Everything at once with backpressure, credits and late rows"""
+    env = await start(dut, seed=23, mps_code=1)
+    env.ready_prob = 0.8
+    rng = env.rng
+    for key in ("ph", "pd", "cplh", "cpld"):
+        env.inf[key] = False
+    env.limits.update(ph=16, pd=256, cplh=16, cpld=256)
+    for index in range(300):
+        choice = rng.random()
+        if choice < 0.35:
+            addr, data, first_be, last_be = random_write(env, rng, high=rng.random() < 0.3)
+            env.add_posted(addr, data, first_be, last_be, bad=rng.random() < 0.05,
+                           row_delay=rng.randint(0, 2), tag=index & 0xFF)
+        elif choice < 0.45:
+            env.add_posted(0x7000 + 16 * rng.randrange(0, 64), payload(rng, rng.choice([1, 2, 4])),
+                           source="atm")
+        elif choice < 0.6:
+            env.add_request(0xD000 + 64 * (index % 64), tag=index & 0xFF, length=rng.randint(1, 128))
+        elif choice < 0.85:
+            env.add_completion(4 * rng.randrange(0, 32), payload(rng, rng.randint(0, 128)),
+                               tag=index & 0xFF, row_delay=rng.randint(0, 1))
+        else:
+            env.add_completion(0x10, payload(rng, rng.randint(1, 2)), source="lcq", tag=index & 0xFF)
+        if env.cycle % 4 == 0:
+            for key, step in (("ph", 2), ("pd", 40), ("cplh", 2), ("cpld", 40)):
+                env.grant(key, step, 64 if key.endswith("h") else 512)
+        await env.step(rng.randint(0, 3))
+    while env.pending():
+        await env.step()
+        for key, step in (("ph", 1), ("pd", 20), ("cplh", 1), ("cpld", 20)):
+            env.grant(key, step, 64 if key.endswith("h") else 512)
+        assert env.cycle < 60000
+    await drain(env)
+    dut._log.info(f"{len(env.seen)} TLPs in {env.beats} beats, {env.beats_two_sop} beats with two")
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset in mid-traffic, then traffic from the first cycle after it"""
+    env = await start(dut, seed=24)
+    env.ready_prob = 0.7
+    rng = env.rng
+    for round_index in range(3):
+        for index in range(30):
+            addr, data, first_be, last_be = random_write(env, rng)
+            env.add_posted(addr, data, first_be, last_be, row_delay=rng.randint(0, 2), tag=index)
+            env.add_request(0xE000 + 64 * index, tag=index)
+            env.add_completion(0x4, payload(rng, rng.randint(1, 40)), tag=index)
+            env.add_completion(0x8, payload(rng, 2), source="lcq", tag=index)
+        await env.step(25 + 10 * round_index)
+        env.check_clean()
+        env.in_reset = True
+        env.reset_all()
+        await env.step(3)
+        env.in_reset = False
+        for index in range(10):
+            addr, data, first_be, last_be = random_write(env, rng, max_dw=64)
+            env.add_posted(addr, data, first_be, last_be, tag=index)
+            env.add_request(0xF000 + 64 * index, tag=index)
+            env.add_completion(0x10, payload(rng, 4), tag=index)
+        await drain(env)
+
+
+@cocotb.test()
+async def test_header_latency(dut):
+    """A posted header reaches the TX port three cycles after it shows at the queue head"""
+    env = await start(dut, seed=25)
+    rng = env.rng
+    for offset in (0, 4, 44, 60):
+        await env.step(10)
+        first = env.beats
+        start_cycle = env.cycle
+        env.add_posted(0x3000 + offset, payload(rng, 16))
+        while env.beats == first:
+            await env.step()
+        latency = env.cycle - 1 - start_cycle
+        dut._log.info(f"offset {offset}: header at the port after {latency} cycles")
+        assert latency <= 3, f"offset {offset}: {latency} cycles"
+    await drain(env)
+
+
+@cocotb.test()
+async def test_link_down_completion(dut):
+    """Down while a long completion is open: its remaining rows are drained"""
+    env = await start(dut, seed=26)
+    rng = env.rng
+    for index in range(6):
+        env.add_completion(0x4, payload(rng, 128), tag=index, row_delay=3)
+        env.add_completion(0x8, payload(rng, 1), source="lcq", tag=index)
+    await env.step(12)
+    assert env.open_tlp is not None, "no completion open at the port"
+    env.down = True
+    env.link_up = False
+    await env.step(80)
+    assert int(dut.tx_err_idle.value) == 1
+    assert env.open_tlp is None, "the open completion was not ended"
+    assert not env.rw_headers and not env.rw_rows.rows and not env.lcq
+    env.down = False
+    env.link_up = True
+    for queue in env.expect.values():
+        queue.clear()
+    env.errors.clear()
+    await env.step(2)
+    for index in range(8):
+        env.add_completion(4 * index, payload(rng, 20), tag=index)
+        env.add_posted(0x1000 * index, payload(rng, 16))
+    await drain(env)

@@ -1,0 +1,307 @@
+// Assertions of the egress arbiter
+// verilator lint_off SYNCASYNCNET
+module edy_tx_arb_chk
+  import edy_pkg::*;
+  import edy_tx_pkg::*;
+#(
+    parameter int unsigned POSTED_WAIT_MAX = 64
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                ctl_tx_ready,
+    input tx_credit_t                          ctl_tx_credit,
+    input cfg_side_t                           cfg_tx,
+    input logic                                err_tx_down,
+    input logic                                tx_ctl_valid,
+    input logic       [       BEAT_W-1:0]      tx_ctl_data,
+    input logic       [        N_SEG-1:0]      tx_ctl_sop,
+    input logic       [        N_SEG-1:0]      tx_ctl_eop,
+    input logic       [        N_SEG-1:0][2:0] tx_ctl_eop_dw,
+    input logic       [        N_SEG-1:0]      tx_ctl_nullify,
+    input logic       [ROWS_PER_SLOT-1:0]      oq_tx_row_valid,
+    input logic       [ROWS_PER_SLOT-1:0]      oq_tx_row_pop,
+    input logic       [ROWS_PER_SLOT-1:0]      rw_tx_row_valid,
+    input logic       [ROWS_PER_SLOT-1:0]      rw_tx_row_pop,
+    input logic                                oq_tx_post_valid,
+    input logic                                tx_oq_post_ready,
+    input seq_t                                tx_posted_sent,
+    input logic                                tx_err_idle,
+    input logic       [        N_SRC-1:0]      head_valid,
+    input logic       [        N_SRC-1:0]      head_pop,
+    input tx_cand_t   [        N_SRC-1:0]      head_cand,
+    input logic                                posted_order_ok,
+    input logic                                posted_credit_ok,
+    input logic       [        N_SRC-1:0]      elig0,
+    input seq_t                                issue_next,
+    input logic                                split_start,
+    input logic                                drop_go,
+    input logic                                open_valid
+);
+
+  localparam int unsigned WAIT_W = $clog2(POSTED_WAIT_MAX + 1);
+
+  // Transmit handshake
+  a_tx_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tx_ctl_valid));
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_ctl_valid && !ctl_tx_ready |=> tx_ctl_valid && $stable(
+      tx_ctl_data
+  ) && $stable(
+      tx_ctl_sop
+  ) && $stable(
+      tx_ctl_eop
+  ) && $stable(
+      tx_ctl_eop_dw
+  ) && $stable(
+      tx_ctl_nullify
+  ));
+  a_tx_nullify_eop :
+  assert property (@(posedge clk) disable iff (!rst_n) (tx_ctl_nullify & ~tx_ctl_eop) == '0);
+  a_tx_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !tx_ctl_valid |-> (tx_ctl_sop == '0) && (tx_ctl_eop == '0));
+
+  // Start and end pairing per segment
+  logic in_tlp;
+  logic pair_ok;
+  logic in_tlp_next;
+
+  always_comb begin
+    logic open;
+    open = in_tlp;
+    pair_ok = 1'b1;
+    for (int s = 0; s < N_SEG; s++) begin
+      if (tx_ctl_sop[s]) begin
+        if (open) pair_ok = 1'b0;
+        open = 1'b1;
+      end
+      if (tx_ctl_eop[s]) begin
+        if (!open) pair_ok = 1'b0;
+        open = 1'b0;
+      end
+    end
+    in_tlp_next = open;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_tlp <= 1'b0;
+    end else if (tx_ctl_valid && ctl_tx_ready) begin
+      in_tlp <= in_tlp_next;
+    end
+  end
+
+  a_sop_eop_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_ctl_valid |-> pair_ok);
+  a_start_on_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_ctl_valid && !in_tlp |-> tx_ctl_sop[0] || (tx_ctl_sop[1] && !tx_ctl_eop[0]));
+
+  // Row pops
+  a_oq_pop_order :
+  assert property (@(posedge clk) disable iff (!rst_n) oq_tx_row_pop[1] |-> oq_tx_row_pop[0]);
+  a_oq_pop_present :
+  assert property (@(posedge clk) disable iff (!rst_n) (oq_tx_row_pop & ~oq_tx_row_valid) == '0);
+  a_rw_pop_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rw_tx_row_pop[1] |-> rw_tx_row_pop[0]);
+  a_rw_pop_present :
+  assert property (@(posedge clk) disable iff (!rst_n) (rw_tx_row_pop & ~rw_tx_row_valid) == '0);
+
+  // Down side: the posted queue is left alone and nothing new starts
+  a_down_no_posted_take :
+  assert property (@(posedge clk) disable iff (!rst_n) err_tx_down |-> !tx_oq_post_ready);
+  a_down_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_tx_down |-> !split_start && !drop_go && (elig0 == '0));
+  a_idle_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_err_idle |-> !open_valid && !in_tlp);
+
+  // Credits seen at the port, rebuilt from the headers that leave
+  logic [N_CLASS-1:0][ HDR_CRED_W-1:0] hdr_used;
+  logic [N_CLASS-1:0][DATA_CRED_W-1:0] data_used;
+  logic [N_CLASS-1:0][ HDR_CRED_W-1:0] hdr_limit;
+  logic [N_CLASS-1:0][DATA_CRED_W-1:0] data_limit;
+  logic [N_CLASS-1:0]                  hdr_inf;
+  logic [N_CLASS-1:0]                  data_inf;
+  logic                                credit_ok_port;
+
+  assign hdr_limit = {ctl_tx_credit.cplh_limit, ctl_tx_credit.nph_limit, ctl_tx_credit.ph_limit};
+  assign data_limit = {ctl_tx_credit.cpld_limit, ctl_tx_credit.npd_limit, ctl_tx_credit.pd_limit};
+  assign hdr_inf = {ctl_tx_credit.cplh_inf, ctl_tx_credit.nph_inf, ctl_tx_credit.ph_inf};
+  assign data_inf = {ctl_tx_credit.cpld_inf, ctl_tx_credit.npd_inf, ctl_tx_credit.pd_inf};
+
+  function automatic tx_class_e class_of(input logic has_data, input logic [4:0] typ);
+    if (typ == TYPE_CPL) return CLASS_CPL;
+    if (has_data && typ == TYPE_MEM) return CLASS_P;
+    return CLASS_NP;
+  endfunction
+
+  function automatic logic [CRED_W-1:0] data_of(input logic has_data, input logic [9:0] length);
+    return has_data ? data_credits(length_dw(length)) : '0;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_used  <= '0;
+      data_used <= '0;
+    end else if (!cfg_tx.link_up) begin
+      hdr_used  <= '0;
+      data_used <= '0;
+    end else if (tx_ctl_valid && ctl_tx_ready) begin
+      logic [N_CLASS-1:0][ HDR_CRED_W-1:0] hdr_next;
+      logic [N_CLASS-1:0][DATA_CRED_W-1:0] data_next;
+      hdr_next  = hdr_used;
+      data_next = data_used;
+      for (int s = 0; s < N_SEG; s++) begin
+        tx_class_e c;
+        if (tx_ctl_sop[s]) begin
+          c = class_of(tx_ctl_data[256*s+30], tx_ctl_data[256*s+24+:5]);
+          hdr_next[c] = hdr_next[c] + 1'b1;
+          data_next[c] = data_next[c] +
+              DATA_CRED_W'(data_of(tx_ctl_data[256*s+30], tx_ctl_data[256*s+:10]));
+        end
+      end
+      hdr_used  <= hdr_next;
+      data_used <= data_next;
+    end
+  end
+
+  always_comb begin
+    credit_ok_port = 1'b1;
+    for (int s = 0; s < N_SEG; s++) begin
+      tx_class_e                   c;
+      logic      [     CRED_W-1:0] need;
+      logic      [ HDR_CRED_W-1:0] hdr_left;
+      logic      [DATA_CRED_W-1:0] data_left;
+      c = class_of(tx_ctl_data[256*s+30], tx_ctl_data[256*s+24+:5]);
+      need = data_of(tx_ctl_data[256*s+30], tx_ctl_data[256*s+:10]);
+      hdr_left = hdr_limit[c] - hdr_used[c] - HDR_CRED_W'(1);
+      data_left = data_limit[c] - data_used[c] - DATA_CRED_W'(need);
+      if (tx_ctl_sop[s]) begin
+        if (!hdr_inf[c] && hdr_left > HDR_CRED_W'(1 << (HDR_CRED_W - 1))) credit_ok_port = 1'b0;
+        if (!data_inf[c] && need != '0 && data_left > DATA_CRED_W'(1 << (DATA_CRED_W - 1))) begin
+          credit_ok_port = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The rebuilt counts are checked one cycle late, from a flop
+  logic credit_fault;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_fault <= 1'b0;
+    end else begin
+      credit_fault <= tx_ctl_valid && cfg_tx.link_up && !credit_ok_port;
+    end
+  end
+
+  a_credit_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) !credit_fault);
+
+  // Posted writes start in sequence order
+  logic posted_start;
+
+  assign posted_start = !err_tx_down && ((head_pop[SRC_OQ] && !drop_go) || head_pop[SRC_ATM]);
+
+  a_posted_in_order_oq :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !err_tx_down && (split_start || drop_go) |-> head_cand[SRC_OQ].seq == issue_next);
+  a_posted_in_order_atm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !err_tx_down && head_pop[SRC_ATM] |-> head_cand[SRC_ATM].seq == issue_next);
+  a_head_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (head_pop & ~head_valid) == '0);
+  a_posted_not_stale :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !err_tx_down && head_valid[SRC_OQ] |-> $signed(
+      head_cand[SRC_OQ].seq - issue_next
+  ) >= 0);
+  a_posted_sent_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !err_tx_down && !$past(
+      err_tx_down
+  ) |-> (tx_posted_sent - $past(
+      tx_posted_sent
+  )) <= seq_t'(2));
+
+  // Requests and completions wait for their stamp
+  for (genvar s = int'(SRC_TRK); s < N_SRC; s++) begin : g_stamp
+    a_stamp_sent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !err_tx_down && head_pop[s] && !head_cand[s].no_stamp
+      |-> $signed(
+        tx_posted_sent - head_cand[s].seq
+    ) >= 0);
+  end
+
+  // Posted never waits on the other classes for long
+  logic              posted_ready;
+  logic [WAIT_W-1:0] posted_wait;
+
+  assign posted_ready = !err_tx_down && head_valid[SRC_OQ] && posted_order_ok && posted_credit_ok
+                      && oq_tx_row_valid[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_wait <= '0;
+    end else if (!posted_ready || split_start || drop_go || posted_start) begin
+      posted_wait <= '0;
+    end else if (ctl_tx_ready) begin
+      posted_wait <= posted_wait + 1'b1;
+    end
+  end
+
+  a_posted_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) posted_wait < WAIT_W'(POSTED_WAIT_MAX));
+
+  // Cover points
+  c_two_starts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    tx_ctl_valid && ctl_tx_ready && tx_ctl_sop == 2'b11);
+  c_nullify :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_ctl_valid && (tx_ctl_nullify != '0));
+  c_split :
+  cover property (@(posedge clk) disable iff (!rst_n) split_start && !head_pop[SRC_OQ]);
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) drop_go);
+
+  logic unused_inputs;
+  assign unused_inputs = ^{oq_tx_post_valid, cfg_tx};
+
+endmodule
+
+bind edy_tx_arb edy_tx_arb_chk u_edy_tx_arb_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ctl_tx_ready    (ctl_tx_ready),
+    .ctl_tx_credit   (ctl_tx_credit),
+    .cfg_tx          (cfg_tx),
+    .err_tx_down     (err_tx_down),
+    .tx_ctl_valid    (tx_ctl_valid),
+    .tx_ctl_data     (tx_ctl_data),
+    .tx_ctl_sop      (tx_ctl_sop),
+    .tx_ctl_eop      (tx_ctl_eop),
+    .tx_ctl_eop_dw   (tx_ctl_eop_dw),
+    .tx_ctl_nullify  (tx_ctl_nullify),
+    .oq_tx_row_valid (oq_tx_row_valid),
+    .oq_tx_row_pop   (tx_oq_row_pop),
+    .rw_tx_row_valid (rw_tx_row_valid),
+    .rw_tx_row_pop   (tx_rw_row_pop),
+    .oq_tx_post_valid(oq_tx_post_valid),
+    .tx_oq_post_ready(tx_oq_post_ready),
+    .tx_posted_sent  (tx_posted_sent),
+    .tx_err_idle     (tx_err_idle),
+    .head_valid      (~head_empty),
+    .head_pop        (head_pop),
+    .head_cand       (head_cand),
+    .posted_order_ok (u_sched.order_ok[SRC_OQ]),
+    .posted_credit_ok(u_sched.credit_ok[SRC_OQ]),
+    .elig0           (u_sched.elig0),
+    .issue_next      (u_sched.issue_next),
+    .split_start     (split_start),
+    .drop_go         (u_sched.drop_go),
+    .open_valid      (u_sched.open_valid)
+);
+// verilator lint_on SYNCASYNCNET

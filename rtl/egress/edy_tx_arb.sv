@@ -1,0 +1,395 @@
+// Egress arbiter and packer of one side. Five sources (crossing and atomic
+// posted writes, forwarded requests, rewritten and local completions) each
+// feed a two-entry head queue, where we work out once what the scheduler
+// needs to know about a TLP. The scheduler fills beats two TLPs at a time
+// and the packer rotates address-aligned rows into them, three cycles from
+// a source head to the controller.
+module edy_tx_arb
+  import edy_pkg::*;
+  import edy_tx_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ctl_tx_ready,
+    input tx_credit_t ctl_tx_credit,
+    input cfg_side_t  cfg_tx,
+    input logic       err_tx_down,
+
+    // Crossing posted writes from the far ordering queue
+    input logic                          oq_tx_post_valid,
+    input post_hdr_t                     oq_tx_post_hdr,
+    input logic      [ROWS_PER_SLOT-1:0] oq_tx_row_valid,
+    input row_t      [ROWS_PER_SLOT-1:0] oq_tx_row,
+    input logic      [ROWS_PER_SLOT-1:0] oq_tx_row_last,
+    input logic                          oq_tx_row_tlp_done,
+    input logic                          oq_tx_row_tlp_bad,
+    input seq_t                          oq_tx_seq_count,
+
+    // Atomic engine writes
+    input logic      atm_tx_post_valid,
+    input post_hdr_t atm_tx_post_hdr,
+    input row_t      atm_tx_post_row,
+
+    // Forwarded requests
+    input logic    trk_tx_np_valid,
+    input np_out_t trk_tx_np,
+
+    // Completions
+    input logic                         rw_tx_cpl_valid,
+    input cpl_out_t                     rw_tx_cpl,
+    input logic     [ROWS_PER_SLOT-1:0] rw_tx_row_valid,
+    input row_t     [ROWS_PER_SLOT-1:0] rw_tx_row,
+    input logic                         lcq_tx_cpl_valid,
+    input cpl_out_t                     lcq_tx_cpl,
+    input row_t                         lcq_tx_row,
+
+    // Controller transmit stream
+    output logic                   tx_ctl_valid,
+    output logic [BEAT_W-1:0]      tx_ctl_data,
+    output logic [ N_SEG-1:0]      tx_ctl_sop,
+    output logic [ N_SEG-1:0]      tx_ctl_eop,
+    output logic [ N_SEG-1:0][2:0] tx_ctl_eop_dw,
+    output logic [ N_SEG-1:0]      tx_ctl_nullify,
+
+    output logic                     tx_oq_post_ready,
+    output logic [ROWS_PER_SLOT-1:0] tx_oq_row_pop,
+    output logic                     tx_atm_post_ready,
+    output logic                     tx_trk_np_ready,
+    output logic                     tx_rw_cpl_ready,
+    output logic [ROWS_PER_SLOT-1:0] tx_rw_row_pop,
+    output logic                     tx_lcq_cpl_ready,
+    output seq_t                     tx_posted_sent,
+    output logic                     tx_err_idle
+);
+
+  localparam int unsigned HEAD_DEPTH = 2;
+  localparam int unsigned HEAD_CNT_W = $clog2(HEAD_DEPTH + 1);
+
+  typedef struct packed {
+    tx_cand_t cand;
+    row_t     row;
+  } cand_row_t;
+
+  typedef struct packed {
+    tx_cand_t             cand;
+    logic [OPERAND_W-1:0] operand;
+  } cand_operand_t;
+
+  logic          [     N_SRC-1:0] head_push;
+  logic          [     N_SRC-1:0] head_pop;
+  logic          [     N_SRC-1:0] head_full;
+  logic          [     N_SRC-1:0] head_empty;
+  tx_cand_t      [     N_SRC-1:0] head_cand;
+  row_t          [     N_SRC-1:0] head_row;
+  logic          [     N_SRC-1:0] stamp_ok;
+
+  tx_post_cand_t                  post_in;
+  tx_post_cand_t                  post_head;
+  cand_row_t                      atm_in;
+  cand_row_t                      atm_head;
+  cand_operand_t                  trk_in;
+  cand_operand_t                  trk_head;
+  tx_cand_t                       rw_in;
+  cand_row_t                      lcq_in;
+  cand_row_t                      lcq_head;
+
+  logic          [HEAD_CNT_W-1:0] oq_count;
+  logic          [HEAD_CNT_W-1:0] atm_count;
+  logic          [HEAD_CNT_W-1:0] trk_count;
+  logic          [HEAD_CNT_W-1:0] rw_count;
+  logic          [HEAD_CNT_W-1:0] lcq_count;
+
+  // Crossing posted write and its first piece
+  always_comb begin
+    logic [LEN_W-1:0] limit_dw;
+    logic [LEN_W-1:0] room_dw;
+    post_in.cand = make_cand(oq_tx_post_hdr.hdr, oq_tx_post_hdr.seq, 1'b0, 1'b1);
+    limit_dw = mps_dw(cfg_tx.max_payload);
+    room_dw = limit_dw - (LEN_W'(oq_tx_post_hdr.hdr.addr[8:2]) & (limit_dw - LEN_W'(1)));
+    post_in.needs_split = (post_in.cand.pay_dw > limit_dw);
+    post_in.first_dw = post_in.needs_split ? room_dw : post_in.cand.pay_dw;
+    post_in.first_rows = row_count(post_in.cand.start_dw, post_in.first_dw);
+    post_in.first_cred = data_credits(post_in.first_dw);
+  end
+
+  assign atm_in.cand = make_cand(atm_tx_post_hdr.hdr, atm_tx_post_hdr.seq, 1'b0, 1'b1);
+  assign atm_in.row = atm_tx_post_row;
+
+  // AtomicOp operands are in wire order, so they sit at dword 0 of a row
+  assign trk_in.cand = make_cand(trk_tx_np.hdr, trk_tx_np.stamp, 1'b0, 1'b0);
+  assign trk_in.operand = trk_tx_np.operand;
+
+  assign rw_in = make_cand(rw_tx_cpl.hdr, rw_tx_cpl.stamp, rw_tx_cpl.no_stamp, 1'b1);
+
+  assign lcq_in.cand = make_cand(lcq_tx_cpl.hdr, lcq_tx_cpl.stamp, lcq_tx_cpl.no_stamp, 1'b1);
+  assign lcq_in.row = lcq_tx_row;
+
+  // Nothing is taken before the first cycle out of reset
+  logic running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  // Head queues. While down, the posted queue is left to the far side's flush.
+  assign tx_oq_post_ready = running && !head_full[SRC_OQ] && !err_tx_down;
+  assign tx_atm_post_ready = running && !head_full[SRC_ATM];
+  assign tx_trk_np_ready = running && !head_full[SRC_TRK];
+  assign tx_rw_cpl_ready = running && !head_full[SRC_RW];
+  assign tx_lcq_cpl_ready = running && !head_full[SRC_LCQ];
+
+  assign head_push[SRC_OQ] = oq_tx_post_valid && tx_oq_post_ready;
+  assign head_push[SRC_ATM] = atm_tx_post_valid && tx_atm_post_ready;
+  assign head_push[SRC_TRK] = trk_tx_np_valid && tx_trk_np_ready;
+  assign head_push[SRC_RW] = rw_tx_cpl_valid && tx_rw_cpl_ready;
+  assign head_push[SRC_LCQ] = lcq_tx_cpl_valid && tx_lcq_cpl_ready;
+
+  edy_fifo #(
+      .WIDTH($bits(tx_post_cand_t)),
+      .DEPTH(HEAD_DEPTH)
+  ) u_oq_head (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (head_push[SRC_OQ]),
+      .fifo_wdata(post_in),
+      .fifo_pop  (head_pop[SRC_OQ]),
+      .fifo_full (head_full[SRC_OQ]),
+      .fifo_empty(head_empty[SRC_OQ]),
+      .fifo_rdata(post_head),
+      .fifo_count(oq_count)
+  );
+
+  edy_fifo #(
+      .WIDTH($bits(cand_row_t)),
+      .DEPTH(HEAD_DEPTH)
+  ) u_atm_head (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (head_push[SRC_ATM]),
+      .fifo_wdata(atm_in),
+      .fifo_pop  (head_pop[SRC_ATM]),
+      .fifo_full (head_full[SRC_ATM]),
+      .fifo_empty(head_empty[SRC_ATM]),
+      .fifo_rdata(atm_head),
+      .fifo_count(atm_count)
+  );
+
+  edy_fifo #(
+      .WIDTH($bits(cand_operand_t)),
+      .DEPTH(HEAD_DEPTH)
+  ) u_trk_head (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (head_push[SRC_TRK]),
+      .fifo_wdata(trk_in),
+      .fifo_pop  (head_pop[SRC_TRK]),
+      .fifo_full (head_full[SRC_TRK]),
+      .fifo_empty(head_empty[SRC_TRK]),
+      .fifo_rdata(trk_head),
+      .fifo_count(trk_count)
+  );
+
+  edy_fifo #(
+      .WIDTH($bits(tx_cand_t)),
+      .DEPTH(HEAD_DEPTH)
+  ) u_rw_head (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (head_push[SRC_RW]),
+      .fifo_wdata(rw_in),
+      .fifo_pop  (head_pop[SRC_RW]),
+      .fifo_full (head_full[SRC_RW]),
+      .fifo_empty(head_empty[SRC_RW]),
+      .fifo_rdata(head_cand[SRC_RW]),
+      .fifo_count(rw_count)
+  );
+
+  edy_fifo #(
+      .WIDTH($bits(cand_row_t)),
+      .DEPTH(HEAD_DEPTH)
+  ) u_lcq_head (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (head_push[SRC_LCQ]),
+      .fifo_wdata(lcq_in),
+      .fifo_pop  (head_pop[SRC_LCQ]),
+      .fifo_full (head_full[SRC_LCQ]),
+      .fifo_empty(head_empty[SRC_LCQ]),
+      .fifo_rdata(lcq_head),
+      .fifo_count(lcq_count)
+  );
+
+  // Split of crossing writes to this side's max payload
+  logic split_start;
+  logic split_clear;
+  logic split_final;
+  logic split_need_whole;
+
+  edy_tx_split u_split (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .post_split_head       (post_head),
+      .cfg_split_max_payload (cfg_tx.max_payload),
+      .sched_split_start     (split_start),
+      .sched_split_clear     (split_clear),
+      .split_sched_cand      (head_cand[SRC_OQ]),
+      .split_sched_final     (split_final),
+      .split_sched_need_whole(split_need_whole)
+  );
+
+  assign head_cand[SRC_ATM] = atm_head.cand;
+  assign head_cand[SRC_TRK] = trk_head.cand;
+  assign head_cand[SRC_LCQ] = lcq_head.cand;
+
+  assign head_row[SRC_OQ]   = '0;
+  assign head_row[SRC_ATM]  = atm_head.row;
+  assign head_row[SRC_TRK]  = row_t'(trk_head.operand);
+  assign head_row[SRC_RW]   = '0;
+  assign head_row[SRC_LCQ]  = lcq_head.row;
+
+  // Stamps: a head may go once the posted writes before it have been sent.
+  // The compare is registered, so a new head waits one cycle for it.
+  for (genvar s = 0; s < N_SRC; s++) begin : g_stamp
+    logic signed [SEQ_W-1:0] lead;
+    assign lead = $signed(tx_posted_sent - head_cand[s].seq);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stamp_ok[s] <= 1'b0;
+      end else begin
+        stamp_ok[s] <= !head_empty[s] && !head_pop[s] && (lead >= 0);
+      end
+    end
+  end
+
+  // Credits
+  logic [N_CLASS-1:0]                  credit_take;
+  logic [N_CLASS-1:0][     CRED_W-1:0] credit_take_data;
+  logic [N_CLASS-1:0][ HDR_CRED_W-1:0] hdr_avail;
+  logic [N_CLASS-1:0][DATA_CRED_W-1:0] data_avail;
+  logic [N_CLASS-1:0]                  hdr_inf;
+  logic [N_CLASS-1:0]                  data_inf;
+  logic [N_CLASS-1:0]                  credit_hold;
+
+  edy_tx_credit u_credit (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctl_tx_credit          (ctl_tx_credit),
+      .cfg_tx_link_up         (cfg_tx.link_up),
+      .sched_credit_take      (credit_take),
+      .sched_credit_take_data (credit_take_data),
+      .credit_sched_hdr_avail (hdr_avail),
+      .credit_sched_data_avail(data_avail),
+      .credit_sched_hdr_inf   (hdr_inf),
+      .credit_sched_data_inf  (data_inf),
+      .credit_sched_hold      (credit_hold)
+  );
+
+  // Scheduler and packer
+  logic               room;
+  logic               beat_valid_s2;
+  tx_beat_ctl_t       beat_ctl_s2;
+  row_t               carry0_s2;
+  row_t               new0_s2;
+  row_t               carry1_s2;
+  row_t               new1_s2;
+  logic               sched_idle;
+  logic               pack_empty;
+  logic         [1:0] posted_sent_now;
+
+  edy_tx_sched u_sched (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .err_sched_down         (err_tx_down),
+      .oq_sched_seq_count     (oq_tx_seq_count),
+      .pack_sched_room        (room),
+      .head_sched_valid       (~head_empty),
+      .head_sched_cand        (head_cand),
+      .head_sched_stamp_ok    (stamp_ok),
+      .head_sched_row         (head_row),
+      .split_sched_final      (split_final),
+      .split_sched_need_whole (split_need_whole),
+      .oq_sched_row_valid     (oq_tx_row_valid),
+      .oq_sched_row           (oq_tx_row),
+      .oq_sched_row_last      (oq_tx_row_last),
+      .oq_sched_tlp_done      (oq_tx_row_tlp_done),
+      .oq_sched_tlp_bad       (oq_tx_row_tlp_bad),
+      .rw_sched_row_valid     (rw_tx_row_valid),
+      .rw_sched_row           (rw_tx_row),
+      .credit_sched_hdr_avail (hdr_avail),
+      .credit_sched_data_avail(data_avail),
+      .credit_sched_hdr_inf   (hdr_inf),
+      .credit_sched_data_inf  (data_inf),
+      .credit_sched_hold      (credit_hold),
+      .sched_credit_take      (credit_take),
+      .sched_credit_take_data (credit_take_data),
+      .sched_head_pop         (head_pop),
+      .sched_split_start      (split_start),
+      .sched_split_clear      (split_clear),
+      .sched_oq_row_pop       (tx_oq_row_pop),
+      .sched_rw_row_pop       (tx_rw_row_pop),
+      .sched_pack_valid_s2    (beat_valid_s2),
+      .sched_pack_ctl_s2      (beat_ctl_s2),
+      .sched_pack_carry0_s2   (carry0_s2),
+      .sched_pack_new0_s2     (new0_s2),
+      .sched_pack_carry1_s2   (carry1_s2),
+      .sched_pack_new1_s2     (new1_s2),
+      .sched_idle             (sched_idle)
+  );
+
+  edy_tx_pack u_pack (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sched_pack_valid_s2 (beat_valid_s2),
+      .sched_pack_ctl_s2   (beat_ctl_s2),
+      .sched_pack_carry0_s2(carry0_s2),
+      .sched_pack_new0_s2  (new0_s2),
+      .sched_pack_carry1_s2(carry1_s2),
+      .sched_pack_new1_s2  (new1_s2),
+      .ctl_pack_ready      (ctl_tx_ready),
+      .pack_ctl_valid      (tx_ctl_valid),
+      .pack_ctl_data       (tx_ctl_data),
+      .pack_ctl_sop        (tx_ctl_sop),
+      .pack_ctl_eop        (tx_ctl_eop),
+      .pack_ctl_eop_dw     (tx_ctl_eop_dw),
+      .pack_ctl_nullify    (tx_ctl_nullify),
+      .pack_sched_room     (room),
+      .pack_posted_sent    (posted_sent_now),
+      .pack_empty          (pack_empty)
+  );
+
+  // Posted writes sent. While down we follow the far queue, which drops the rest.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_posted_sent <= '0;
+    end else if (err_tx_down) begin
+      tx_posted_sent <= oq_tx_seq_count;
+    end else if (posted_sent_now != 2'd0) begin
+      tx_posted_sent <= tx_posted_sent + seq_t'(posted_sent_now);
+    end
+  end
+
+  assign tx_err_idle = sched_idle && pack_empty;
+
+  // Head counts are for the checker, window numbers for other units
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    oq_count,
+    atm_count,
+    trk_count,
+    rw_count,
+    lcq_count,
+    oq_tx_post_hdr.win,
+    atm_tx_post_hdr.win,
+    cfg_tx.bus_master_en,
+    cfg_tx.bdf,
+    cfg_tx.max_read_req,
+    cfg_tx.rcb_128,
+    cfg_tx.ext_tag_en,
+    cfg_tx.atomic_req_en
+  };
+
+endmodule
