@@ -1,0 +1,35 @@
+# Synthesis of the bridge at the ASAP7 slow corner
+
+set top $env(SYNTH_TOP)
+set out $env(SYNTH_OUT)
+
+# Libraries: cells first, because the first sets the time unit
+read_liberty {*}$env(SYNTH_LIBS)
+
+# Design
+set sources {}
+set list_file [open $env(SYNTH_FILES)]
+foreach word [split [read $list_file] "\n"] {
+  set word [string trim $word]
+  if {$word ne "" && ![string match {[-+]*} $word]} {
+    lappend sources $word
+  }
+}
+close $list_file
+read_rtl -top $top -ignore_assertions {*}$sources
+set_thread_count $env(SYNTH_THREADS)
+set_design_rules -same_polarity
+set_reset_inputs rst_n
+read_sdc $env(SYNTH_SDC)
+
+synthesize -effort $env(SYNTH_EFFORT) -stages $out/stages
+write_netlist $out/$top.v
+
+# Results
+report_results
+report_checks -path_count 5 -format end
+report_design_area
+set summary [open $out/summary.txt w]
+puts $summary "worst setup slack (ps): [format %.1f [worst_slack -max]]"
+puts $summary "total negative slack (ps): [format %.1f [total_negative_slack -max]]"
+close $summary

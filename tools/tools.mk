@@ -1,0 +1,69 @@
+# Commands of the simulator, synthesis, router and equivalence checker
+
+GATESYN ?= gatesyn
+POPPY ?= poppy
+EQCHECK ?= eqcheck
+LAYPNR ?= laypnr
+
+TOOL_COMMANDS := $(GATESYN) $(POPPY) $(EQCHECK) $(LAYPNR)
+
+# Simulator
+# SIM_RUN compiles and runs a SystemVerilog testbench and exits 1 on $error
+# or a failed assertion. Append -f FILES.f --top TOP and the testbench's own
+# options.
+SIM_SEED ?= 1
+SIM_RUN = $(POPPY) sim --seed $(SIM_SEED)
+
+# cocotb on the simulator. Run SIM_COCOTB with SIM_COCOTB_ENV in the
+# environment and COCOTB_TEST_MODULES, COCOTB_TOPLEVEL and PYTHONPATH set by
+# the caller, then append -f FILES.f --top TOP. A failed cocotb test still
+# exits 0 here, so the caller must read the results file.
+COCOTB_CONFIG ?= cocotb-config
+SIM_COCOTB = $(POPPY) sim --seed $(SIM_SEED) --timescale 1ns/1ps \
+  -vpi $(shell $(COCOTB_CONFIG) --lib-name-path vpi icarus)
+SIM_COCOTB_ENV = PYGPI_PYTHON_BIN='$(shell $(COCOTB_CONFIG) --python-bin)' \
+  GPI_USERS='$(shell $(COCOTB_CONFIG) --libpython);$(shell $(COCOTB_CONFIG) --pygpi-entry-point)'
+
+# Random start state for SIM_RUN and SIM_COCOTB; append the module name of
+# the design under test
+SIM_RANDOM_START = --two-state=random:$(SIM_SEED) --two-state-module
+
+# Elaboration check
+# Synthesis lint refuses latches, combinational loops and undriven or
+# multiply driven nets, and exits 1 on any of them. Warnings fail as well.
+# The macro models are trusted sources that only declare the black boxes.
+ELAB_CMD = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
+  $(addprefix --blackbox ,$(RAM_MACROS)) \
+  $(addprefix --ours ,$(shell cat $(MODEL_LIST))) \
+  --lists $(ELAB_DIR)/ -f $(DESIGN_LIST)
+
+define elab_run
+	mkdir -p $(ELAB_DIR)
+	$(ELAB_CMD) > $(ELAB_DIR)/elab.log 2>&1 || { cat $(ELAB_DIR)/elab.log; exit 1; }
+	if grep -E '^(Warning|ERROR)' $(ELAB_DIR)/elab.log; then exit 1; fi
+	echo "elab: $(TOP) clean"
+endef
+
+# Synthesis
+# ASAP7 RVT cells at the slow corner, then the RAM macros, because the first
+# library sets the time unit.
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib)
+SYNTH_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(RAM_MACROS)))
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_EFFORT ?= medium
+
+define synth_run
+	mkdir -p $(SYNTH_DIR)
+	SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' SYNTH_TOP=$(TOP) \
+	  SYNTH_FILES=$(DESIGN_LIST) SYNTH_SDC=$(SDC) SYNTH_OUT=$(SYNTH_DIR) \
+	  SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
+	  $(GATESYN) tools/synth.tcl 2>&1 | tee $(SYNTH_DIR)/synth.log
+	grep -h '\[FLOW-040\]' $(SYNTH_DIR)/synth.log >> $(SYNTH_DIR)/summary.txt || true
+	{ grep -ohE '^\s*fakeram7_[0-9x]+' $(SYNTH_DIR)/$(TOP).v || true; } | sort | uniq -c \
+	  | awk '{ print "macro " $$2 ": " $$1 }' >> $(SYNTH_DIR)/summary.txt
+	cat $(SYNTH_DIR)/summary.txt
+endef
