@@ -1,0 +1,102 @@
+# Edayur-NTB build, lint and regression
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.ONESHELL:
+.DEFAULT_GOAL := all
+MAKEFLAGS += --no-builtin-rules
+
+TOP := edy_ntb
+RTL_F := rtl/edy_ntb.f
+BIND_F := rtl/edy_ntb_bind.f
+SIM_F := rtl/sim/sim.f
+SDC := syn/constraints.sdc
+BUILD := build
+PYTHON ?= python3
+
+# Flat lists that name every file once
+LIST_DIR := $(BUILD)/filelists
+DESIGN_LIST := $(LIST_DIR)/design.f
+LINT_LIST := $(LIST_DIR)/lint.f
+MODEL_LIST := $(LIST_DIR)/models.f
+
+ELAB_DIR := $(BUILD)/elab
+SYNTH_DIR := $(BUILD)/synth
+
+# RAM macros that the RAM wrapper can pick
+RAM_MACROS := $(basename $(notdir $(wildcard rtl/sim/fakeram7_*.sv)))
+
+include tools/tools.mk
+
+# Shipped builds: default parameters and both ends of every range
+BUILDS := default min max
+PARAMS_default :=
+PARAMS_min := N_WIN=2 N_LUT=16 N_TAG=32 N_LOCK=8 SYNC_KIB=16
+PARAMS_max := N_WIN=8 N_LUT=256 N_TAG=512 N_LOCK=64 SYNC_KIB=256
+
+VERILATOR_LINT := $(addprefix lint-verilator-,$(BUILDS))
+SLANG_LINT := $(addprefix lint-slang-,$(BUILDS))
+
+.PHONY: all lint test elab mutants model synth clean filelists lint-list check-tools format-check
+.PHONY: $(VERILATOR_LINT) $(SLANG_LINT)
+
+all: lint test elab
+
+filelists:
+	$(PYTHON) scripts/filelist.py $(DESIGN_LIST) $(RTL_F)
+	$(PYTHON) scripts/filelist.py $(MODEL_LIST) $(SIM_F)
+
+lint-list:
+	$(PYTHON) scripts/filelist.py $(LINT_LIST) $(RTL_F) $(SIM_F) $(BIND_F)
+
+check-tools:
+	for tool in verilator slang $(TOOL_COMMANDS); do
+	  command -v $$tool > /dev/null || { echo "missing tool $$tool"; exit 1; }
+	done
+
+# Lint
+lint: $(VERILATOR_LINT) $(SLANG_LINT)
+
+$(VERILATOR_LINT): lint-verilator-%: lint-list
+	mkdir -p $(BUILD)/lint/$*
+	verilator --lint-only -Wall --top-module $(TOP) --Mdir $(BUILD)/lint/$* \
+	  $(addprefix -G,$(PARAMS_$*)) lint/verilator.vlt -f $(LINT_LIST)
+	echo "lint: verilator $* clean"
+
+$(SLANG_LINT): lint-slang-%: lint-list
+	slang -q --top $(TOP) -Wextra -Werror --error-limit 50 \
+	  $(addprefix -G ,$(PARAMS_$*)) -f lint/slang.f -f $(LINT_LIST)
+	echo "lint: slang $* clean"
+
+# Verible format, outside CI
+FORMAT_FLAGS := $(if $(wildcard .verible-format),--flagfile=.verible-format,--indentation_spaces=2)
+
+format-check:
+	status=0
+	for file in $$(find rtl -name '*.sv' | sort); do
+	  verible-verilog-format $(FORMAT_FLAGS) --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }
+	done
+	exit $$status
+
+# Tests
+test:
+	$(PYTHON) scripts/run_tests.py $(if $(TEST_JOBS),--jobs $(TEST_JOBS))
+
+# Elaboration by synthesis lint, default parameters
+elab: filelists
+	$(elab_run)
+
+# Mutants
+mutants:
+	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+
+# Protocol model, outside CI
+model:
+	bash model/run.sh
+
+# Synthesis of the default design, outside CI
+synth: filelists
+	$(synth_run)
+
+clean:
+	rm -rf $(LIST_DIR) $(BUILD)/lint $(ELAB_DIR) $(BUILD)/test $(BUILD)/mutants $(SYNTH_DIR)

@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+"""Run every unit testbench and the top-level regression, and sum up their results."""
+
+import argparse
+import concurrent.futures
+import os
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+SKIPPED_TREES = ("build/mutants", "build/infra", "build/venv", "build/cache")
+
+
+def read_known_failures(path):
+    known = {}
+    if not path.exists():
+        return known
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        if not reason.strip():
+            sys.exit(f"{path}: {name} has no reason")
+        known[name] = reason.strip()
+    return known
+
+
+def find_targets(root):
+    """Name, command and whether it can run, for every test target."""
+    dv_makefile = root / "dv" / "Makefile"
+    targets = [("top", ["make", "-C", "dv", "test"], dv_makefile.exists())]
+
+    # The smoke test also runs on the simulator of the make include
+    simulator_dir = root / "build" / "test" / "simulator"
+    command = ["make", "-C", "dv", "sim-test", "TESTS=test_smoke", f"BUILD_DIR={simulator_dir}"]
+    targets.append(("top-simulator", command, dv_makefile.exists() and "sim-test:" in dv_makefile.read_text()))
+
+    for makefile in sorted((root / "dv" / "unit").glob("*/Makefile")):
+        targets.append((f"unit/{makefile.parent.name}", ["make", "-C", str(makefile.parent)], True))
+    if list((root / "dv" / "model").glob("test_*.py")):
+        results = root / "build" / "test" / "model.xml"
+        command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", f"--junitxml={results}",
+                   "dv/model"]
+        targets.append(("model", command, True))
+    return targets
+
+
+def run_logged(command, log_path, timeout, cwd=None):
+    """Run a command with its output in a log; returns its exit code or "timeout"."""
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # The simulators run as grandchildren, so the whole group must go
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            log.write(f"\nwall-clock limit of {timeout} s reached\n")
+            return "timeout"
+
+
+def run_target(name, command, log_path, timeout):
+    started = time.time()
+    code = run_logged(command, log_path, timeout)
+    return name, code, time.time() - started
+
+
+def result_files(root, since):
+    files = []
+    for base in (root / "dv", root / "build"):
+        for directory, subdirectories, names in os.walk(base):
+            relative = Path(directory).relative_to(root).as_posix()
+            if relative.startswith(SKIPPED_TREES):
+                subdirectories.clear()
+                continue
+            for name in names:
+                path = Path(directory) / name
+                if name.endswith(".xml") and path.stat().st_mtime >= since:
+                    files.append(path)
+    return files
+
+
+def owner_of(root, path, unit_names):
+    parts = path.relative_to(root).parts
+    if parts[:2] == ("dv", "unit") and len(parts) > 2:
+        return f"unit/{parts[2]}"
+    if parts == ("build", "test", "model.xml"):
+        return "model"
+    if parts[:3] == ("build", "test", "simulator"):
+        return "top-simulator"
+    for name in sorted(unit_names, key=len, reverse=True):
+        if any(name in part for part in parts[:-1]):
+            return f"unit/{name}"
+    if parts[0] == "dv" or parts[:2] == ("build", "dv"):
+        return "top"
+    return None
+
+
+def read_cases(path):
+    try:
+        tree = ElementTree.parse(path)
+    except ElementTree.ParseError:
+        return []
+    cases = []
+    for case in tree.iter("testcase"):
+        name = case.get("name", "?")
+        full_name = f"{case.get('classname', '')}.{name}".lstrip(".")
+        if case.find("failure") is not None or case.find("error") is not None:
+            verdict = "failed"
+        elif case.find("skipped") is not None:
+            verdict = "skipped"
+        else:
+            verdict = "passed"
+        cases.append((name, full_name, verdict))
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit per target, s")
+    parser.add_argument("--known", default="dv/known_failures.txt")
+    args = parser.parse_args()
+
+    root = Path.cwd()
+    log_dir = root / "build" / "test"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    known = read_known_failures(root / args.known)
+    targets = find_targets(root)
+    unit_names = {name.split("/", 1)[1] for name, _, _ in targets if name.startswith("unit/")}
+    problems = []
+    missing = 0
+
+    # Run every target
+    since = time.time() - 1
+    outcomes = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = []
+        for name, command, present in targets:
+            if not present:
+                problems.append(f"{name}: cannot run {' '.join(command)}")
+                missing += 1
+                continue
+            log_path = log_dir / (name.replace("/", "_") + ".log")
+            jobs.append(pool.submit(run_target, name, command, log_path, args.timeout))
+        for job in concurrent.futures.as_completed(jobs):
+            name, code, seconds = job.result()
+            outcomes[name] = code
+            print(f"{name}: exit {code} after {seconds:.0f} s", flush=True)
+
+    # Collect results
+    cases = {name: [] for name in outcomes}
+    for path in result_files(root, since):
+        owner = owner_of(root, path, unit_names)
+        if owner:
+            cases.setdefault(owner, []).extend(read_cases(path))
+
+    passed = skipped = known_seen = 0
+    failed = missing
+    for name, code in sorted(outcomes.items()):
+        target_cases = cases.get(name, [])
+        log_name = f"build/test/{name.replace('/', '_')}.log"
+        if not target_cases:
+            print(f"{name}: no results file, counted as one test by its exit code")
+            target_cases = [(name, name, "passed" if code == 0 else "failed")]
+        target_failures = 0
+        for short_name, full_name, verdict in target_cases:
+            if verdict == "passed":
+                passed += 1
+                for key in (short_name, full_name):
+                    if key in known:
+                        print(f"note: known failure {key} now passes")
+                continue
+            target_failures += 1
+            if verdict == "failed":
+                failed += 1
+            else:
+                skipped += 1
+            reason = known.get(short_name) or known.get(full_name)
+            if reason:
+                known_seen += 1
+                print(f"known {verdict}: {full_name} ({reason})")
+            else:
+                problems.append(f"{name}: {full_name} {verdict} (see {log_name})")
+        if code != 0 and target_failures == 0:
+            problems.append(f"{name}: exit {code} with every test passing (see {log_name})")
+
+    for problem in problems:
+        print(f"FAIL {problem}")
+    summary = f"{passed} passed, {failed} failed"
+    if skipped:
+        summary += f", {skipped} skipped"
+    (log_dir / "summary.txt").write_text(summary + "\n")
+    if known_seen:
+        print(f"known failures: {known_seen}")
+    print(summary)
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
