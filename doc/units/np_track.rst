@@ -1,0 +1,190 @@
+Non-posted tracker and completion rewriter
+==========================================
+
+Each request path (host A into node B, and host B into node A) has one tracker
+(``edy_np_track``) and one completion rewriter (``edy_cpl_rewrite``). The pair is
+instantiated as ``edy_np_path``, whose ports are the ones the top level wires up.
+The tracker takes crossing reads from the ordering queue, gives every piece of a
+read a tag of the bridge, checks the far host's completions and decides when
+each piece may go back to the requester. It holds the per-tag state itself and
+uses two submodules, the splitter (``edy_np_split``) and the completion checks
+of both lanes (``edy_np_match``). The rewriter owns the reassembly buffer and
+builds the completions toward the requester.
+
+Requests and tags
+-----------------
+
+Requests from the crossing queue enter a two-entry buffer, so ``trk_oq_np_ready``
+comes from a flop while one request per cycle still flows, and they keep ageing
+there. We issue at most one piece per cycle toward the far egress, through a
+two-entry queue.
+
+A piece holds at most the smaller of 512 bytes and the far side's
+Max_Read_Request_Size, and a read that fits in one piece from its start stays
+whole. A longer read is cut at 128-byte address boundaries. Its first piece
+ends at the last such boundary within one piece of the start, and the
+following pieces are full pieces. Cutting on 128-byte
+boundaries is what lets every completion toward the requester except the last
+end on its RCB, because no completion ever spans two pieces. A 512-byte read at
+offset 0x40 is one piece, so 256 tags carry 256 such reads. A 1 KiB read at
+0x40 with a 512-byte piece size becomes the pieces 0x40 to 0x1FF, 0x200 to
+0x3FF and 0x400 to 0x43F.
+
+Each piece takes one tag from a free bitmap, through a two-stage picker that
+registers the lowest free index of every group of 16 tags. Tags of 256 and up
+are offered only while the far side's 10-bit tag enable is set. A forwarded
+piece carries the far side's bus/device/function as requester ID, its tag, a
+3DW or 4DW header chosen from its address, TD clear, and the posted count of
+its own ingress queue as stamp. The pieces of one read form a chain, and only
+the piece at the head of the chain can be handed to the rewriter, so the
+requester sees its data in address order.
+
+Per tag we keep the check fields (bytes still expected and the position of
+the next byte) and a rewrite record (requester ID and tag, TC, attributes, the
+read's bytes from this piece on, the piece's first address bits, its size and
+window) in flops.
+
+Completion checks
+-----------------
+
+Both parser lanes are checked in the same cycle, and lane 1 sees lane 0's
+update when both carry the same tag. A completion is accepted when its
+requester ID is the bridge's own on the far side, its tag is outstanding, its
+lower address and byte count equal what the tag still expects, and its length
+either covers exactly the remaining bytes or ends on the far side's RCB. The
+state is advanced at the header, and the piece counts as landed at the final
+completion's end if that end is good.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+     - Logged
+   * - unknown tag or foreign requester ID
+     - dropped
+     - unexpected completion
+   * - disagreeing completion on a live tag
+     - dropped, read ends with CA
+     - bad completion
+   * - completion on a tag that already ended
+     - dropped, still counted toward releasing the tag
+     - unexpected completion
+   * - status UR or CRS, or CA, from the far host
+     - read ends with UR (CRS is reported as UR) or CA
+     - completion status
+   * - poisoned completion
+     - its piece is forwarded with EP
+     - poisoned
+   * - completion found bad at its end by the parser
+     - read ends with CA
+     - (by the parser)
+
+Reassembly buffer
+-----------------
+
+A tag owns a slot of nine 64-byte rows, enough for 512 bytes at any alignment.
+Rows are stored in four one-port banks, row ``9 * tag + r`` in bank
+``(9 * tag + r) mod 4``. Lane 0 writes at most two consecutive rows of one
+completion per cycle, which always fall in two different banks. Lane 1 only
+ever carries a completion that starts in segment 1, so its rows hold at most
+the five payload dwords of that segment. We keep those dwords per tag in two
+small fragment RAMs instead of the banks: the head fragment of the piece's
+first completion, and the tail fragment of a last completion of up to 20 bytes
+that starts on an RCB boundary. A piece cannot have any other completion that
+emits a row from lane 1, because every middle completion starts on a row
+boundary and is at least 64 bytes long. The rewriter lays the fragments over
+the bank rows as it reads them.
+
+This is why there is no write staging and no overrun drop. The worst order of
+review case 6 (256 four-byte reads answered two per beat, tags 0, 4, 8 and so
+on) puts the lane 0 writes one per cycle into one bank and the lane 1 writes
+into the head fragment RAM, so nothing ever waits. Bank reads by the rewriter
+yield to writes and simply retry.
+
+Rewriter
+--------
+
+The rewriter takes one piece at a time from the tracker. It reads the piece's
+fragments in the cycle it takes the piece, then reads one row per cycle and
+cuts the piece into completions of at most the requester side's
+Max_Payload_Size that end on its RCB (128 bytes when ``rcb_128`` is set, else
+64). Each completion carries the requester's ID, tag, TC and attributes, the
+bridge's own ID on the requester side as completer ID, the read's remaining
+byte count and the lower address of its first byte. A completion takes the
+far ingress queue's posted count when it is made, which is later than the
+completion's arrival and so only adds waiting. Completer aborts made by the
+bridge are marked ``no_stamp``; a UR or CA from the far host keeps its stamp.
+
+Headers wait in a four-entry queue and rows in an eight-row queue from which
+the egress pops up to two rows per cycle. Rows of one completion follow its
+header's order, and a completion has ``((lower_addr mod 64) + 4 * length + 63) / 64``
+rows.
+
+Ending a read early
+-------------------
+
+A piece that ends early (status, bad completion, timeout, far side down) is
+answered, when it reaches the head of its chain, with one data-less completion
+for the read's remaining bytes, and the rest of the chain is dropped. A tag
+whose far request may still answer (timeout, bad completion, bad end) is held
+out of use after that until its last completion arrives or a quarantine of one
+to two periods of 2^27 cycles (252 to 504 ms) has passed, independent of the
+programmed timeout. A status completion ends the far request, so its tag is
+free at once.
+
+Timeout. An eighth-microsecond tick adds 8 per cycle to an accumulator that
+wraps at 533, so ticks are 66 or 67 cycles apart and exactly eight fall in
+each microsecond. An age tick comes every ``CPL_TIMEOUT`` eighth-microsecond
+ticks, that is one eighth of the period, and is exported to the ordering queue
+as ``trk_oq_age_tick``. A request carries its age from the queue, and a piece
+ends with Completer Abort when its age reaches ``AGE_EXPIRED``, so with the
+package's value of 8 it ends between 7/8 and 8/8 of the period after the queue
+accepted it. A request that arrives already expired, or that expires while it
+waits for tags, is answered without a tag.
+
+Requester side down. While ``err_trk_req_down`` is high every allocated tag is
+marked orphaned, and so are the requests that were still in the crossing queue
+when the side went down: we count the queue's enqueues (``oq_trk_inflight_inc``)
+against our own accepts and drop that many answers after the side comes back.
+An orphaned piece still finishes or times out, but nothing is sent to the
+requester.
+
+Far side down. While ``err_trk_cpl_down`` is high every outstanding piece ends
+with Completer Abort, the pieces not yet taken by the egress are withdrawn,
+and new requests are answered without a tag. The aborts leave at one per cycle,
+so a full table of 256 single-piece reads is answered within about 270 cycles.
+``trk_err_flush_done`` is high when no piece is left that has not been handed
+to the rewriter.
+
+In-flight counts
+----------------
+
+Each window of the requester side has a 16-bit count, raised by
+``oq_trk_inflight_inc`` and lowered when a read's last completion (or abort)
+is handed to the rewriter, or when an orphaned read finishes. It is read at
+``REG_WIN_BASE + 32 * w + WIN_OFS_INFLIGHT`` one cycle after the request, and
+any other address in the tracker's reach reads 0.
+
+Tracker to rewriter
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``trk_rw_wr``
+     - Write control for the rows the rewriter registered from ``xl_rw_slot`` in the previous
+       cycle: lane 0 rows with their tag and slot row, and a lane 1 fragment with its tag, kind,
+       dword offset and dword count.
+   * - ``trk_rw_cmd_valid``, ``trk_rw_cmd``, ``rw_trk_cmd_ready``
+     - One piece per cycle: forward its data, end the read with a status, or drop it, with the
+       rewrite record. The command may change until it is taken.
+
+Known limits
+------------
+
+The rewriter hands the egress one completion header per cycle, so a full table
+of 512 tags toward a failed side takes about 530 cycles to answer, above the
+400-cycle target. Meeting it needs a second header port toward the egress.

@@ -1,0 +1,35 @@
+# Read path unit tests on Verilator: default tag count, both ends of the range.
+# timeout64 waits for two age ticks at the longest timeout, some nine million cycles,
+# and is left out of the default run because it takes over ten minutes.
+
+REPO := $(abspath ../../..)
+BUILD_DIR ?= $(REPO)/build/np/np_track
+CONFIGS ?= tags256 tags32 tags512
+QUAR_LOG2 ?= 14
+
+TESTS_common := test_reads_basic test_full_table_far_down test_staging_worst_order \
+  test_one_tag_per_512_byte_read
+TESTS_tags256 := $(TESTS_common) test_reads_every_size test_small_alignments \
+  test_unexpected_and_bad_completions test_status_and_poison test_timeout_short \
+  test_tag_quarantine test_requester_down_orphans test_inflight_counts
+TESTS_tags32 := $(TESTS_common)
+TESTS_timeout64 := test_timeout_64ms
+TESTS_tags512 := $(TESTS_common) test_flush_512_tags_in_400_cycles
+
+JOBS ?= 3
+
+.PHONY: all $(CONFIGS) timeout64
+
+# The builds are independent, so they run side by side
+all:
+	$(MAKE) --jobs=$(JOBS) --keep-going $(CONFIGS)
+
+TAGS_tags256 := 256
+TAGS_tags32 := 32
+TAGS_tags512 := 512
+TAGS_timeout64 := 256
+
+$(CONFIGS) timeout64:
+	$(MAKE) -f $(CURDIR)/cocotb.mk NP_TAGS=$(TAGS_$@) QUAR_LOG2=$(QUAR_LOG2) NP_TESTS='$(TESTS_$@)' \
+	  SIM_BUILD=$(BUILD_DIR)/$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results.xml
+	python3 $(CURDIR)/check_results.py $(BUILD_DIR)/$@/results.xml

@@ -1,0 +1,491 @@
+"""Unit tests of the tracker and completion rewriter against the read path model."""
+
+import os
+import re
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.utils import get_sim_time
+
+import np_model as model
+from np_env import Bench, completion_tlp, write_tlp
+from np_pack import (CPL_CA, CPL_UR, ERR_BAD_CPL, ERR_CPL_STATUS, ERR_CPL_TIMEOUT, ERR_POISONED,
+                     ERR_UNEXP_CPL, REG_WIN_BASE, REG_WIN_STRIDE, WIN_OFS_INFLIGHT)
+
+N_TAG = int(os.environ.get("NP_TAGS", "256"))
+SELECTED = os.environ.get("NP_TESTS", "").split()
+US = 533
+PKG = Path(__file__).resolve().parents[3] / "rtl" / "pkg" / "edy_pkg.sv"
+AGE_EXPIRED = int(re.search(r"AGE_EXPIRED\s*=\s*AGE_W'\((\d+)\)", PKG.read_text()).group(1))
+
+
+def np_test(function):
+    """Register a test when this build runs it; each build names its own list."""
+    if not SELECTED or function.__name__ in SELECTED:
+        return cocotb.test()(function)
+    return function
+
+
+def random_read(bench, len_dw, base=0x1_2345_0000):
+    page = bench.rng.randrange(0, 64) * 4096
+    address = base + page + bench.rng.randrange(0, 4096 - len_dw * 4 + 1, 4)
+    if len_dw == 1:
+        first_be = bench.rng.choice((0xF, 0x1, 0x2, 0x4, 0x8, 0x6, 0x9, 0x0))
+        last_be = 0
+    else:
+        first_be = bench.rng.choice((0xF, 0xE, 0xC, 0x8))
+        last_be = bench.rng.choice((0xF, 0x7, 0x3, 0x1))
+    return address, len_dw, first_be, last_be
+
+
+def events_of(bench, kind):
+    return [event for event in bench.events if event[1] == kind]
+
+
+@np_test
+async def test_reads_basic(dut):
+    """Reads of assorted sizes and alignments, completer splitting at random RCB points."""
+    bench = Bench(dut, seed=11, n_tag=N_TAG)
+    await bench.reset()
+    for _ in range(60):
+        len_dw = bench.rng.choice((1, 2, 3, 16, 31, 32, 33, 64, 100, 128, 129, 200, 256, 1024))
+        bench.add_read(*random_read(bench, len_dw))
+    assert await bench.run_until(bench.all_done, 20000), "reads did not finish"
+    await bench.run(20)
+    bench.finish()
+    assert not bench.events, f"unexpected error events {bench.events[:4]}"
+
+
+@np_test
+async def test_reads_every_size(dut):
+    """Every length from 1 DW to 4 KiB, under four settings of max payload, max read request and
+    RCB, with backpressure, idle beats and posted writes mixed into the completion stream."""
+    bench = Bench(dut, seed=23, n_tag=N_TAG)
+    await bench.reset()
+    settings = [
+        dict(mps=0, mrrs=0, rcb_req=0, rcb_cpl=0),
+        dict(mps=1, mrrs=1, rcb_req=1, rcb_cpl=1),
+        dict(mps=2, mrrs=2, rcb_req=0, rcb_cpl=1),
+        dict(mps=5, mrrs=5, rcb_req=1, rcb_cpl=0),
+    ]
+    lengths = list(range(1, 1025))
+    bench.rng.shuffle(lengths)
+    default_policy = bench.default_policy
+
+    def policy_with_writes(piece):
+        plan = default_policy(piece)
+        if bench.rng.random() < 0.2:
+            plan.insert(0, (plan[0][0], write_tlp(0x8000_0000, bench.rng.choice((1, 5, 16, 33)))))
+        return plan
+
+    bench.far_policy = policy_with_writes
+    for phase, setting in enumerate(settings):
+        bench.cfg_req.update(max_payload=setting["mps"], rcb_128=setting["rcb_req"])
+        bench.cfg_cpl.update(max_read_req=setting["mrrs"], rcb_128=setting["rcb_cpl"])
+        bench.np_ready_prob = (1.0, 0.7, 0.9, 0.5)[phase]
+        bench.cpl_ready_prob = (1.0, 0.6, 0.9, 0.8)[phase]
+        bench.row_pop_prob = (1.0, 0.7, 0.5, 0.9)[phase]
+        bench.idle_prob = (0.0, 0.2, 0.1, 0.3)[phase]
+        for len_dw in lengths[phase * 256:(phase + 1) * 256]:
+            bench.add_read(*random_read(bench, len_dw), tc=phase, attr=phase & 3)
+        assert await bench.run_until(bench.all_done, 200000), f"phase {phase} did not finish"
+        await bench.run(20)
+    bench.finish()
+    assert not bench.events, f"unexpected error events {bench.events[:4]}"
+
+
+@np_test
+async def test_small_alignments(dut):
+    """Reads of 1 to 40 dwords at every dword offset of a 128-byte line, with all byte enables
+    of one dword, completions of one and two rows in both lanes."""
+    bench = Bench(dut, seed=5, n_tag=N_TAG)
+    await bench.reset()
+    for offset in range(0, 128, 4):
+        for len_dw in (1, 2, 3, 4, 5, 6, 15, 16, 17, 40):
+            first_be = bench.rng.randrange(0, 16) if len_dw == 1 else 0xF
+            bench.add_read(0x4000_0000 + offset, len_dw, first_be, 0xF)
+    assert await bench.run_until(bench.all_done, 40000), "reads did not finish"
+    bench.finish()
+
+
+@np_test
+async def test_one_tag_per_512_byte_read(dut):
+    """A 512-byte read at offset 0x40 takes one tag, so a full table holds N_TAG of them."""
+    bench = Bench(dut, seed=3, n_tag=N_TAG)
+    await bench.reset()
+    held = []
+    default_policy = bench.default_policy
+    bench.far_policy = lambda piece: held.append(piece) or []
+    usable = N_TAG if N_TAG <= 256 else 256
+    bench.cfg_cpl["ext_tag_en"] = 0
+    for index in range(usable):
+        bench.add_read(0x2_0000_0000 + index * 4096 + 0x40, 128)
+    await bench.run_until(lambda: len(bench.piece_log) == usable, 4 * usable + 100)
+    await bench.run(50)
+    assert len(bench.piece_log) == usable, f"{len(bench.piece_log)} pieces for {usable} reads"
+    assert {piece["tag"] for piece in bench.piece_log} == set(range(usable)), "tags not all used"
+    for piece in held:
+        plan = default_policy(piece)
+        bench.finished_marker(plan, piece)
+        for delay, tlp in plan:
+            bench.schedule(delay, tlp)
+    assert await bench.run_until(bench.all_done, 40000), "reads did not finish"
+    bench.finish()
+
+
+@np_test
+async def test_staging_worst_order(dut):
+    """A full table of four-byte reads, answered two per beat in the order that puts every row
+    into one bank (tags 0, 4, 8, ...), then tiny completions that span two rows in lane 1."""
+    bench = Bench(dut, seed=9, n_tag=N_TAG)
+    await bench.reset()
+    held = {}
+    bench.far_policy = lambda piece: held.__setitem__(piece["tag"], piece) or []
+    for index in range(N_TAG):
+        bench.add_read(0x3_0000_0000 + index * 512, 1, 0xF, 0)
+    await bench.run_until(lambda: len(held) == N_TAG, 4 * N_TAG + 100)
+    assert len(held) == N_TAG, f"only {len(held)} of {N_TAG} reads issued"
+    order = [tag for start in range(4) for tag in range(start, N_TAG, 4)]
+    for tag in order:
+        piece = held[tag]
+        tlp = completion_tlp(piece, model.completer_split(piece, 64, "whole", bench.rng)[0])
+        tlp["finishes"] = piece
+        bench.schedule(1, tlp)
+    assert await bench.run_until(bench.all_done, 20000), "reads did not finish"
+    # Eight bytes across a row boundary, and twenty bytes ending in the next row
+    def whole(piece):
+        cpl = model.completer_split(piece, 64, "whole", bench.rng)[0]
+        return [(1, completion_tlp(piece, cpl))]
+
+    bench.far_policy = whole
+    for index in range(64):
+        offset = (60, 56, 52, 48)[index % 4]
+        bench.add_read(0x3_1000_0000 + index * 4096 + offset, (2, 5, 5, 5)[index % 4])
+    assert await bench.run_until(bench.all_done, 20000), "reads did not finish"
+    bench.finish()
+    assert not bench.events, f"unexpected error events {bench.events[:4]}"
+
+
+@np_test
+async def test_unexpected_and_bad_completions(dut):
+    """Unknown tag and foreign requester ID are dropped and logged; a wrong byte count on a live
+    tag ends that read with completer abort, and its late data is dropped."""
+    bench = Bench(dut, seed=17, n_tag=N_TAG)
+    await bench.reset()
+    stray = dict(addr=0x100, len=1, first_be=0xF, last_be=0, tag=N_TAG - 1, req_id=0x0208, tc=0, attr=0)
+    bench.schedule(1, completion_tlp(stray, model.completer_split(stray, 64, "whole", bench.rng)[0]))
+    await bench.run(20)
+    assert len(events_of(bench, ERR_UNEXP_CPL)) == 1, "unknown tag not logged"
+
+    # Foreign requester ID first, then the right completion
+    default_policy = bench.default_policy
+
+    def foreign_first(piece):
+        plan = default_policy(piece)
+        cpl = model.completer_split(piece, 64, "whole", bench.rng)[0]
+        return [(1, completion_tlp(piece, cpl, req_id=0x0777))] + [(d + 2, t) for d, t in plan]
+
+    bench.far_policy = foreign_first
+    bench.add_read(0x5000_0000, 16)
+    assert await bench.run_until(bench.all_done, 2000)
+    assert len(events_of(bench, ERR_UNEXP_CPL)) == 2, "foreign requester ID not logged"
+
+    # Wrong byte count on a live tag, then the real data late
+    def bad_count(piece):
+        cpl = model.completer_split(piece, 64, "whole", bench.rng)[0]
+        wrong = dict(cpl, byte_count=cpl["byte_count"] + 4)
+        return [(1, completion_tlp(piece, wrong)), (40, completion_tlp(piece, cpl))]
+
+    bench.far_policy = bad_count
+    bench.add_read(0x5000_1000, 16, expect_status=CPL_CA, status_at=0, bridge_status=True)
+    assert await bench.run_until(bench.all_done, 2000)
+    await bench.run(80)
+    assert len(events_of(bench, ERR_BAD_CPL)) == 1, "bad completion not logged"
+    assert len(events_of(bench, ERR_UNEXP_CPL)) == 3, "late data after the abort not logged"
+
+    # Wrong lower address and a non-final piece off the RCB boundary
+    def bad_address(piece):
+        cpl = model.completer_split(piece, 64, "whole", bench.rng)[0]
+        return [(1, completion_tlp(piece, dict(cpl, lower=(cpl["lower"] + 4) & 0x7F)))]
+
+    bench.far_policy = bad_address
+    bench.add_read(0x5000_2000, 8, expect_status=CPL_CA, status_at=0, bridge_status=True)
+
+    def bad_split(piece):
+        cpls = model.completer_split(piece, 64, "rcb", bench.rng)
+        first = cpls[0]
+        short = dict(first, len=first["len"] - 1, payload=first["payload"][:-4])
+        return [(1, completion_tlp(piece, short))]
+
+    assert await bench.run_until(bench.all_done, 2000)
+    bench.far_policy = bad_split
+    bench.add_read(0x5000_3000 + 0x20, 64, expect_status=CPL_CA, status_at=0, bridge_status=True)
+    assert await bench.run_until(bench.all_done, 2000)
+    await bench.run(20)
+    assert len(events_of(bench, ERR_BAD_CPL)) == 3, "address and split errors not logged"
+
+    # A long completion that the parser finds bad at its end, then a good read on a fresh tag
+    def bad_end(piece):
+        cpl = model.completer_split(piece, 64, "whole", bench.rng)[0]
+        tlp = completion_tlp(piece, cpl)
+        tlp["eop_bad"] = 1
+        return [(1, tlp)]
+
+    bench.far_policy = bad_end
+    bench.add_read(0x5000_4000, 100, expect_status=CPL_CA, status_at=0, bridge_status=True)
+    assert await bench.run_until(bench.all_done, 2000)
+    bench.far_policy = default_policy
+    bench.add_read(0x5000_5000, 100)
+    assert await bench.run_until(bench.all_done, 2000)
+    bench.check_pieces = False
+    bench.finish()
+
+
+@np_test
+async def test_status_and_poison(dut):
+    """UR and CA from the completer end the read for its remaining bytes, and a poisoned last
+    completion is forwarded with EP on its piece."""
+    bench = Bench(dut, seed=29, n_tag=N_TAG)
+    await bench.reset()
+    bench.cfg_cpl["max_read_req"] = 0
+    default_policy = bench.default_policy
+    start = 0x6000_0000
+
+    for status in (CPL_UR, CPL_CA):
+        # 1 KiB in eight pieces of 128 bytes, the fourth answers with an error
+        def fail_fourth(piece, status=status):
+            if piece["index"] == 3:
+                cpl = dict(lower=piece["addr"] & 0x7F, byte_count=128, len=0, payload=b"")
+                return [(2, completion_tlp(piece, cpl, status=status))]
+            return default_policy(piece)
+
+        bench.far_policy = fail_fourth
+        bench.add_read(start, 256, expect_status=status, status_at=3 * 128)
+        assert await bench.run_until(bench.all_done, 5000), "status read did not finish"
+        start += 0x1000
+    await bench.run(40)
+    assert len(events_of(bench, ERR_CPL_STATUS)) == 2, "status completions not logged"
+
+    # Poisoned last completion of the last piece
+    def poison_last(piece):
+        plan = default_policy(piece)
+        if piece["index"] == 2:
+            cpls = model.completer_split(piece, 64, "rcb", bench.rng)
+            plan = [(2 + i, completion_tlp(piece, cpl, poisoned=(i == len(cpls) - 1)))
+                    for i, cpl in enumerate(cpls)]
+        return plan
+
+    bench.far_policy = poison_last
+    bench.add_read(start, 96, poisoned_from=256)
+    assert await bench.run_until(bench.all_done, 5000), "poisoned read did not finish"
+    await bench.run(20)
+    assert len(events_of(bench, ERR_POISONED)) == 1, "poisoned completion not logged"
+    bench.check_pieces = False
+    bench.finish()
+
+
+@np_test
+async def test_timeout_short(dut):
+    """A 1 us timeout fires at its real cycle count, in the tick after AGE_EXPIRED - 1 eighths
+    of the period, and an entry that arrives already expired is aborted without a tag."""
+    bench = Bench(dut, seed=31, n_tag=N_TAG)
+    await bench.reset()
+    bench.timeout_us = 1
+    bench.far_policy = lambda piece: []
+    idents = [bench.add_read(0x7000_0000 + i * 0x1000, 200, expect_status=CPL_CA, status_at=0,
+                             bridge_status=True) for i in range(4)]
+    late = bench.add_read(0x7100_0000, 16, age=AGE_EXPIRED, expect_status=CPL_CA, status_at=0, bridge_status=True,
+                          pieces=False)
+    assert await bench.run_until(bench.all_done, 3000), "timeouts did not fire"
+    for ident in idents:
+        check = bench.checks[ident]
+        elapsed = check.done_cycle - check.accept_cycle
+        earliest = (AGE_EXPIRED - 1) * US // 8 - 2
+        latest = AGE_EXPIRED * US // 8 + 20
+        assert earliest <= elapsed <= latest, f"request {ident} timed out after {elapsed} cycles"
+    check = bench.checks[late]
+    assert check.done_cycle - check.accept_cycle < 20, "expired entry not aborted at once"
+    assert len(events_of(bench, ERR_CPL_TIMEOUT)) >= len(idents), "timeouts not logged"
+    bench.finish()
+
+
+@np_test
+async def test_timeout_64ms(dut):
+    """At the longest timeout, 65535 us, the age tick comes every eighth of the period at its
+    real count: 65535 eighths of a microsecond of 66.625 cycles each."""
+    bench = Bench(dut, seed=37, n_tag=N_TAG)
+    bench.timeout_us = 65535
+    await bench.reset()
+    await FallingEdge(dut.clk)
+    dut.regs_trk_timeout_us.value = 65535
+    ticks = []
+    expected = 65535 * US / 8
+    while len(ticks) < 2:
+        await RisingEdge(dut.trk_oq_age_tick)
+        ticks.append(get_sim_time(unit="ns") / 2)
+    period = ticks[1] - ticks[0]
+    assert abs(period - expected) <= 1, f"age tick every {period} cycles, expected {expected}"
+
+
+@np_test
+async def test_tag_quarantine(dut):
+    """Review case 3: a timed-out tag is not reused while its late completion may still come, the
+    late data is dropped, and the tag returns once that data has arrived or the quarantine ends."""
+    bench = Bench(dut, seed=41, n_tag=N_TAG)
+    await bench.reset()
+    bench.timeout_us = 1
+    default_policy = bench.default_policy
+    late_tags = []
+
+    def slow_first(piece):
+        if piece["ident"] == 0:
+            late_tags.append(piece["tag"])
+            cpl = model.completer_split(piece, 64, "whole", bench.rng)[0]
+            return [(int(2.5 * US) - 5, completion_tlp(piece, cpl))]
+        if piece["ident"] == 1:
+            return []
+        return default_policy(piece)
+
+    bench.far_policy = slow_first
+    bench.add_read(0x7300_0000, 16, tag=9, expect_status=CPL_CA, status_at=0, bridge_status=True)
+    bench.add_read(0x7300_1000, 16, tag=10, expect_status=CPL_CA, status_at=0, bridge_status=True)
+    await bench.run(int(2.3 * US))
+    assert bench.checks[0].done and bench.checks[1].done, "reads not aborted"
+    second = bench.add_read(0x7300_0000, 16, tag=9)
+    await bench.run(int(0.5 * US))
+    reused = [p for p in bench.piece_log if p["ident"] == second]
+    assert reused and reused[0]["tag"] not in late_tags, "quarantined tag reused"
+    assert len(events_of(bench, ERR_UNEXP_CPL)) == 1, "late completion not logged as unexpected"
+    # The late data has arrived, so its tag may come back; the silent tag waits for its epochs
+    third = bench.add_read(0x7300_2000, 16)
+    assert await bench.run_until(bench.all_done, 2000)
+    tags_now = [p["tag"] for p in bench.piece_log if p["ident"] == third]
+    assert tags_now == [late_tags[0]], f"tag {late_tags[0]} not returned after its late data ({tags_now})"
+    silent = [p["tag"] for p in bench.piece_log if p["ident"] == 1][0]
+    for piece in bench.piece_log:
+        if piece["ident"] == 1:
+            piece["finished"] = True
+    epoch = 1 << int(os.environ.get("QUAR_LOG2", "14"))
+    await bench.run(2 * epoch + 100)
+    fourth = bench.add_read(0x7300_3000, 16)
+    fifth = bench.add_read(0x7300_4000, 16)
+    assert await bench.run_until(bench.all_done, 2000)
+    tags_now = [p["tag"] for p in bench.piece_log if p["ident"] in (fourth, fifth)]
+    assert silent in tags_now, f"tag {silent} still held after the quarantine ({tags_now})"
+    bench.finish()
+
+
+@np_test
+async def test_requester_down_orphans(dut):
+    """Review case 4: reads of a host whose link drops are never answered, even after the link
+    returns and the host reuses the same tag."""
+    bench = Bench(dut, seed=43, n_tag=N_TAG)
+    await bench.reset()
+    held = []
+    bench.far_policy = lambda piece: held.append(piece) or []
+    old = bench.add_read(0x7400_0000, 64, tag=5, win=2, expect_nothing=True)
+    await bench.run(30)
+    bench.req_down = 1
+    await bench.run(10)
+    bench.req_down = 0
+    await bench.run(10)
+    new = bench.add_read(0x7400_1000, 16, tag=5, win=2)
+    await bench.run(30)
+    # The old completion arrives after the new read went out
+    for piece in held:
+        plan = model.completer_split(piece, 64, "rcb", bench.rng)
+        for i, cpl in enumerate(plan):
+            tlp = completion_tlp(piece, cpl)
+            if i == len(plan) - 1:
+                tlp["finishes"] = piece
+            bench.schedule(1 + i, tlp)
+    assert await bench.run_until(lambda: bench.checks[new].done, 2000), "new read did not finish"
+    await bench.run(50)
+    count = await bench.read_register(REG_WIN_BASE + 2 * REG_WIN_STRIDE + WIN_OFS_INFLIGHT)
+    assert count == 0, f"in-flight count of window 2 is {count}"
+    del old
+    bench.finish()
+
+
+async def full_table_far_down(dut, bound):
+    """Fill the tag table toward a side that goes down; return the cycles to the last abort."""
+    bench = Bench(dut, seed=47, n_tag=N_TAG)
+    await bench.reset()
+    bench.far_policy = lambda piece: []
+    for index in range(N_TAG):
+        bench.add_read(0x8000_0000 + index * 4096, 8, expect_status=CPL_CA, status_at=0, bridge_status=True)
+    await bench.run_until(lambda: len(bench.piece_log) == N_TAG, 4 * N_TAG + 100)
+    assert len(bench.piece_log) == N_TAG
+    await bench.run(20)
+    bench.cpl_down = 1
+    for piece in bench.piece_log:
+        piece["finished"] = True
+    down_cycle = bench.cycle
+    assert await bench.run_until(bench.all_done, 2000), "aborts did not finish"
+    last = max(check.done_cycle for check in bench.checks.values())
+    assert bound is None or last - down_cycle <= bound, f"last abort after {last - down_cycle} cycles"
+    assert bench.aborts_taken == N_TAG, f"{bench.aborts_taken} of {N_TAG} aborts on the abort path"
+    assert bench.abort_pairs >= N_TAG // 2 - 8, f"only {bench.abort_pairs} abort pairs"
+    await bench.run(5)
+    assert bench.flush_done, "flush not reported done"
+    for index in range(8):
+        bench.add_read(0x8100_0000 + index * 4096, 8, expect_status=CPL_CA, status_at=0,
+                       bridge_status=True, pieces=False)
+    assert await bench.run_until(bench.all_done, 200)
+    bench.cpl_down = 0
+    bench.far_policy = bench.default_policy
+    for index in range(8):
+        bench.add_read(0x8200_0000 + index * 4096, 40)
+    assert await bench.run_until(bench.all_done, 2000), "reads after the link returned did not finish"
+    bench.finish()
+    return last - down_cycle
+
+
+@np_test
+async def test_full_table_far_down(dut):
+    """A full tag table toward a side that goes down is answered with completer abort, within
+    400 cycles, requests arriving meanwhile are aborted without a tag, and reads work again once
+    the side is back."""
+    cycles = await full_table_far_down(dut, 400)
+    dut._log.info("last abort %d cycles after the far side went down", cycles)
+
+
+@np_test
+async def test_flush_512_tags_in_400_cycles(dut):
+    """The 400-cycle containment target with the largest tag table."""
+    await full_table_far_down(dut, 400)
+
+
+@np_test
+async def test_inflight_counts(dut):
+    """In-flight counts per window rise at acceptance and fall with each read's last completion."""
+    bench = Bench(dut, seed=53, n_tag=N_TAG)
+    await bench.reset()
+    held = []
+    bench.far_policy = lambda piece: held.append(piece) or []
+    expected = [0] * 8
+    for index in range(20):
+        window = index % 3 + 1
+        bench.add_read(0x9000_0000 + index * 4096, 4, win=window)
+        expected[window] += 1
+    await bench.run(100)
+    for window in range(4):
+        value = await bench.read_register(REG_WIN_BASE + window * REG_WIN_STRIDE + WIN_OFS_INFLIGHT)
+        assert value == expected[window], f"window {window}: {value}, expected {expected[window]}"
+    value = await bench.read_register(REG_WIN_BASE + 1 * REG_WIN_STRIDE + 0x10, wide=1)
+    assert value == expected[1] << 32, f"wide read gave {value:#x}"
+    value = await bench.read_register(REG_WIN_BASE + 1 * REG_WIN_STRIDE + 0x08)
+    assert value == 0, "register outside the in-flight counts is not zero"
+    for piece in held:
+        plan = model.completer_split(piece, 64, "whole", bench.rng)
+        tlp = completion_tlp(piece, plan[0])
+        tlp["finishes"] = piece
+        bench.schedule(1, tlp)
+    assert await bench.run_until(bench.all_done, 2000)
+    await bench.run(10)
+    for window in range(4):
+        value = await bench.read_register(REG_WIN_BASE + window * REG_WIN_STRIDE + WIN_OFS_INFLIGHT)
+        assert value == 0, f"window {window} still counts {value}"
+    bench.finish()
+

@@ -1,0 +1,128 @@
+// Assertions of the completion rewriter
+// verilator lint_off UNUSEDSIGNAL
+module edy_cpl_rewrite_chk
+  import edy_pkg::*;
+  import edy_np_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input rw_wr_t    trk_rw_wr,
+    input logic      trk_rw_cmd_valid,
+    input rw_cmd_t   trk_rw_cmd,
+    input logic      rw_trk_cmd_ready,
+    input cfg_side_t cfg_rw_req,
+
+    input logic                         rw_tx_cpl_valid,
+    input cpl_out_t                     rw_tx_cpl,
+    input logic                         tx_rw_cpl_ready,
+    input logic     [ROWS_PER_SLOT-1:0] rw_tx_row_valid,
+    input logic     [ROWS_PER_SLOT-1:0] tx_rw_row_pop,
+    input logic     [              1:0] rw_tx_abort_valid,
+    input cpl_out_t [              1:0] rw_tx_abort,
+    input logic                         tx_rw_abort_ready,
+
+    // Internals
+    input logic                       hdr_push,
+    input logic                       hdr_full,
+    input cpl_out_t                   hdr_wdata,
+    input logic                       row_read,
+    input logic     [            1:0] read_bank,
+    input logic     [            3:0] bank_write,
+    input logic                       read_valid_q,
+    input logic     [$clog2(8+1)-1:0] row_count
+);
+
+  logic [12:0] payload_max;
+  assign payload_max = size_code_bytes(cfg_rw_req.max_payload);
+
+  // Handshakes toward the egress
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rw_tx_cpl_valid, rw_tx_row_valid, rw_trk_cmd_ready}
+  ));
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rw_tx_cpl_valid && !tx_rw_cpl_ready |=> rw_tx_cpl_valid && $stable(
+      rw_tx_cpl
+  ));
+  a_abort_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rw_tx_abort_valid));
+  a_abort_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rw_tx_abort_valid != 2'b10);
+  a_abort_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rw_tx_abort_valid != '0 && !tx_rw_abort_ready |=>
+      $stable(rw_tx_abort_valid) && $stable(rw_tx_abort));
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tx_rw_row_pop & ~rw_tx_row_valid) == '0 && tx_rw_row_pop != 2'b10);
+
+  // Queues never overrun
+  a_hdr_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_push |-> !hdr_full);
+  a_row_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid_q |-> row_count < 4'd8 ||
+                   tx_rw_row_pop != '0);
+
+  // One access per bank and cycle, writes first
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) row_read |-> !bank_write[read_bank]);
+
+  // Completions toward the requester respect its max payload and RCB
+  a_cpl_payload :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_push && hdr_wdata.hdr.fmt[1] |-> 13'({length_dw(
+      hdr_wdata.hdr.length
+  ), 2'b00}) <= payload_max);
+  a_cpl_rcb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_push && hdr_wdata.hdr.fmt[1] &&
+      (hdr_wdata.hdr.byte_count == '0 ||
+       13'(hdr_wdata.hdr.byte_count) > 13'({length_dw(
+      hdr_wdata.hdr.length
+  ), 2'b00}) - 13'(hdr_wdata.hdr.addr[1:0])) |->
+      (cfg_rw_req.rcb_128 ? (5'(hdr_wdata.hdr.addr[6:2] + 5'(length_dw(
+      hdr_wdata.hdr.length
+  ))) == '0) : (4'(hdr_wdata.hdr.addr[5:2] + 4'(length_dw(
+      hdr_wdata.hdr.length
+  ))) == '0)));
+  a_status_no_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_push && hdr_wdata.hdr.cpl_status != CPL_SC |-> !hdr_wdata.hdr.fmt[1] &&
+      hdr_wdata.hdr.length == '0);
+
+  c_split_cpl :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      hdr_push && hdr_wdata.hdr.fmt[1] && hdr_wdata.hdr.byte_count != 12'(hdr_wdata.hdr.length * 4));
+  c_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) hdr_push && hdr_wdata.no_stamp);
+
+endmodule
+
+bind edy_cpl_rewrite edy_cpl_rewrite_chk u_edy_cpl_rewrite_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .trk_rw_wr       (trk_rw_wr),
+    .trk_rw_cmd_valid(trk_rw_cmd_valid),
+    .trk_rw_cmd      (trk_rw_cmd),
+    .rw_trk_cmd_ready(rw_trk_cmd_ready),
+    .cfg_rw_req      (cfg_rw_req),
+    .rw_tx_cpl_valid (rw_tx_cpl_valid),
+    .rw_tx_cpl       (rw_tx_cpl),
+    .tx_rw_cpl_ready (tx_rw_cpl_ready),
+    .rw_tx_row_valid (rw_tx_row_valid),
+    .tx_rw_row_pop   (tx_rw_row_pop),
+    .rw_tx_abort_valid(rw_tx_abort_valid),
+    .rw_tx_abort     (rw_tx_abort),
+    .tx_rw_abort_ready(tx_rw_abort_ready),
+    .hdr_push        (hdr_push),
+    .hdr_full        (hdr_full),
+    .hdr_wdata       (hdr_wdata),
+    .row_read        (row_read),
+    .read_bank       (read_global[1:0]),
+    .bank_write      (bank_write),
+    .read_valid_q    (read_valid_q),
+    .row_count       (row_count)
+);
+// verilator lint_on UNUSEDSIGNAL

@@ -1,0 +1,242 @@
+// Assertions of the non-posted tracker, bound to the request path
+// verilator lint_off UNUSEDSIGNAL
+module edy_np_track_chk
+  import edy_pkg::*;
+  import edy_np_pkg::*;
+#(
+    parameter int unsigned N_TAG = N_TAG_DEF
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic    oq_trk_np_valid,
+    input np_req_t oq_trk_np,
+    input logic    trk_oq_np_ready,
+
+    input logic    trk_tx_np_valid,
+    input np_out_t trk_tx_np,
+    input logic    tx_trk_np_ready,
+
+    input cfg_side_t cfg_trk_cpl,
+    input logic [15:0] regs_trk_timeout_us,
+    input logic err_trk_req_down,
+    input logic err_trk_cpl_down,
+    input logic trk_err_flush_done,
+
+    input rw_wr_t  trk_rw_wr,
+    input logic    trk_rw_cmd_valid,
+    input rw_cmd_t trk_rw_cmd,
+    input logic    rw_trk_cmd_ready,
+
+    // Tracker internals
+    input logic                     issue,
+    input logic [$clog2(N_TAG)-1:0] alloc_tag,
+    input logic [        N_TAG-1:0] tag_alloc_q,
+    input logic                     orphan_in,
+
+    // Completions as the rewriter creates them
+    input logic           hdr_push,
+    input cpl_out_t       hdr_wdata,
+    input logic     [1:0] abort_push,
+    input cpl_out_t [1:0] abort_wdata
+);
+
+  localparam int unsigned US_CYCLES = 533;
+  localparam int unsigned SLACK = 64;
+  localparam int unsigned N_ORIG = 1 << TAG_W;
+
+  // Requests outstanding per original tag, with the cycle of acceptance
+  logic          open_valid    [N_ORIG];
+  logic          open_sent     [N_ORIG];
+  logic   [15:0] open_req_id   [N_ORIG];
+  longint        open_since    [N_ORIG];
+  longint        now;
+  longint        bound;
+  logic          final_push;
+  logic          final_matches;
+  logic   [ 1:0] abort_matches;
+  logic   [ 1:0] abort_after_data;
+  logic          overdue;
+  logic          tag_reused;
+
+  // A completion is the last one of its request when it carries all remaining bytes
+  always_comb begin
+    int remaining;
+    int carried;
+    remaining = (hdr_wdata.hdr.byte_count == '0) ? 4096 : int'(hdr_wdata.hdr.byte_count);
+    carried = 4 * int'(length_dw(hdr_wdata.hdr.length)) - int'(hdr_wdata.hdr.addr[1:0]);
+    final_push = hdr_push && (hdr_wdata.hdr.cpl_status != CPL_SC || !hdr_wdata.hdr.fmt[1] ||
+                              remaining <= carried);
+  end
+  assign bound = (regs_trk_timeout_us == '0 ? longint'(1) : longint'(regs_trk_timeout_us)) *
+                 longint'(US_CYCLES) * 9 / 8 + longint'(SLACK);
+
+  always_comb begin
+    final_matches = open_valid[hdr_wdata.hdr.tag] && open_req_id[hdr_wdata.hdr.tag] == hdr_wdata.hdr.req_id;
+    for (int k = 0; k < 2; k++) begin
+      abort_matches[k] = open_valid[abort_wdata[k].hdr.tag] &&
+                         open_req_id[abort_wdata[k].hdr.tag] == abort_wdata[k].hdr.req_id;
+      abort_after_data[k] = abort_matches[k] && open_sent[abort_wdata[k].hdr.tag];
+    end
+    tag_reused = oq_trk_np_valid && trk_oq_np_ready && open_valid[oq_trk_np.hdr.tag] &&
+                 open_req_id[oq_trk_np.hdr.tag] == oq_trk_np.hdr.req_id;
+    overdue = 1'b0;
+    for (int t = 0; t < N_ORIG; t++) begin
+      if (open_valid[t] && now - open_since[t] > bound) begin
+        overdue = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now <= 0;
+      for (int t = 0; t < N_ORIG; t++) begin
+        open_valid[t]  <= 1'b0;
+        open_sent[t]   <= 1'b0;
+        open_req_id[t] <= '0;
+        open_since[t]  <= 0;
+      end
+    end else begin
+      now <= now + 1;
+      // Orphaned requests owe their requester nothing
+      if (err_trk_req_down) begin
+        for (int t = 0; t < N_ORIG; t++) begin
+          open_valid[t] <= 1'b0;
+        end
+      end else begin
+        if (hdr_push) begin
+          open_sent[hdr_wdata.hdr.tag] <= 1'b1;
+        end
+        if (final_push) begin
+          open_valid[hdr_wdata.hdr.tag] <= 1'b0;
+        end
+        for (int k = 0; k < 2; k++) begin
+          if (abort_push[k]) begin
+            open_valid[abort_wdata[k].hdr.tag] <= 1'b0;
+          end
+        end
+        if (oq_trk_np_valid && trk_oq_np_ready && !orphan_in) begin
+          open_valid[oq_trk_np.hdr.tag]  <= 1'b1;
+          open_sent[oq_trk_np.hdr.tag]   <= 1'b0;
+          open_req_id[oq_trk_np.hdr.tag] <= oq_trk_np.hdr.req_id;
+          open_since[oq_trk_np.hdr.tag]  <= now;
+        end
+      end
+    end
+  end
+
+  // Every accepted request gets exactly one final completion, within the timeout bound
+  a_final_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) final_push && !err_trk_req_down |-> final_matches);
+  for (genvar k = 0; k < 2; k++) begin : g_abort
+    a_abort_has_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        abort_push[k] && !err_trk_req_down |-> abort_matches[k]);
+    // The abort path may pass the other path only for a read that has sent nothing
+    a_abort_nothing_sent :
+    assert property (@(posedge clk) disable iff (!rst_n) abort_push[k] |-> !abort_after_data[k]);
+    a_abort_no_data :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        abort_push[k] |-> abort_wdata[k].no_stamp && !abort_wdata[k].hdr.fmt[1] &&
+                          abort_wdata[k].hdr.cpl_status != CPL_SC);
+  end
+  a_abort_tags_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_push == 2'b11 |-> abort_wdata[0].hdr.tag != abort_wdata[1].hdr.tag ||
+                              abort_wdata[0].hdr.req_id != abort_wdata[1].hdr.req_id);
+  a_request_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !tag_reused);
+  a_completion_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !overdue);
+
+  // Handshakes
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {trk_oq_np_ready, trk_tx_np_valid, trk_rw_cmd_valid, trk_err_flush_done}
+  ));
+  a_np_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_tx_np_valid && !tx_trk_np_ready && !err_trk_cpl_down |=>
+      (trk_tx_np_valid && $stable(
+      trk_tx_np
+  )) || err_trk_cpl_down);
+  a_np_not_down :
+  assert property (@(posedge clk) disable iff (!rst_n) err_trk_cpl_down |-> !trk_tx_np_valid);
+
+  // Forwarded requests carry the bridge's ID and a tag the far side accepts
+  a_np_req_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_tx_np_valid |-> trk_tx_np.hdr.req_id == cfg_trk_cpl.bdf);
+  a_np_tag_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_tx_np_valid |-> trk_tx_np.hdr.tag < TAG_W'(N_TAG) &&
+      (trk_tx_np.hdr.tag < TAG_W'(256) || cfg_trk_cpl.ext_tag_en));
+  a_np_piece_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_tx_np_valid && trk_tx_np.hdr.fmt[1] == 1'b0 |->
+      length_dw(
+      trk_tx_np.hdr.length
+  ) <= 11'(PIECE_MAX_BYTES / 4));
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !tag_alloc_q[alloc_tag]);
+
+  // Lane writes
+  a_frag_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rw_wr.frag_valid |-> trk_rw_wr.frag_count != '0 && trk_rw_wr.frag_count <= 3'(FRAG_DW));
+  a_rows_order :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_rw_wr.row_valid != 2'b10);
+  a_rows_two_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rw_wr.row_valid[1] |-> trk_rw_wr.row_global[1] == trk_rw_wr.row_global[0] + 1'b1);
+  a_rows_in_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rw_wr.row_valid[0] |-> 32'(trk_rw_wr.row_global[0]) + 32'(trk_rw_wr.row_valid[1]) <
+                                 N_TAG * SLOT_ROWS);
+
+  // Flush
+  a_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_trk_cpl_down && trk_err_flush_done |-> !trk_tx_np_valid);
+
+  c_abort_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_push == 2'b11);
+  c_down_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) err_trk_cpl_down ##1 trk_err_flush_done);
+  c_split :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      trk_tx_np_valid && tx_trk_np_ready && trk_tx_np.hdr.length != oq_trk_np.hdr.length);
+
+endmodule
+
+bind edy_np_path edy_np_track_chk #(
+    .N_TAG(N_TAG)
+) u_edy_np_track_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .oq_trk_np_valid    (oq_trk_np_valid),
+    .oq_trk_np          (oq_trk_np),
+    .trk_oq_np_ready    (trk_oq_np_ready),
+    .trk_tx_np_valid    (trk_tx_np_valid),
+    .trk_tx_np          (trk_tx_np),
+    .tx_trk_np_ready    (tx_trk_np_ready),
+    .cfg_trk_cpl        (cfg_trk_cpl),
+    .regs_trk_timeout_us(regs_trk_timeout_us),
+    .err_trk_req_down   (err_trk_req_down),
+    .err_trk_cpl_down   (err_trk_cpl_down),
+    .trk_err_flush_done (trk_err_flush_done),
+    .trk_rw_wr          (trk_rw_wr),
+    .trk_rw_cmd_valid   (trk_rw_cmd_valid),
+    .trk_rw_cmd         (trk_rw_cmd),
+    .rw_trk_cmd_ready   (rw_trk_cmd_ready),
+    .issue              (u_trk.u_split.issue),
+    .alloc_tag          (u_trk.u_split.alloc_tag),
+    .tag_alloc_q        (u_trk.tag_alloc_q),
+    .orphan_in          (u_trk.u_split.orphan_in),
+    .hdr_push           (u_rw.hdr_push),
+    .hdr_wdata          (u_rw.hdr_wdata),
+    .abort_push         (u_rw.trk_rw_abort_valid & {2{u_rw.rw_trk_abort_ready}}),
+    .abort_wdata        (u_rw.abort_hdr)
+);
+// verilator lint_on UNUSEDSIGNAL

@@ -1,0 +1,509 @@
+// Reassembly buffer and completion rewriter of one request path.
+// Every tag owns a slot of nine 64-byte rows spread over four one-port banks by row
+// and tag. Lane 0 of the parser writes at most two consecutive rows per cycle, which
+// always fall in two different banks, and lane 1 only ever carries the first five
+// payload dwords of a completion, which we keep per tag in two small fragment RAMs
+// instead, so writes never collide. The rewriter takes pieces in chain order from the
+// tracker, cuts them to the requester's max payload on RCB boundaries and rebuilds
+// the requester's completion headers. Aborts of reads that sent nothing yet take a
+// separate header-only path, two per cycle.
+module edy_cpl_rewrite
+  import edy_pkg::*;
+  import edy_np_pkg::*;
+#(
+    parameter int unsigned N_TAG = N_TAG_DEF
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input xl_slot_t [N_SLOT-1:0] xl_rw_slot,
+    input rw_wr_t                trk_rw_wr,
+
+    input  logic    trk_rw_cmd_valid,
+    input  rw_cmd_t trk_rw_cmd,
+    output logic    rw_trk_cmd_ready,
+
+    input  logic      [1:0] trk_rw_abort_valid,
+    input  rw_abort_t [1:0] trk_rw_abort,
+    output logic            rw_trk_abort_ready,
+
+    // The requester side's bdf, max payload and RCB are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_side_t cfg_rw_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input seq_t      oqy_rw_seq_count,
+
+    output logic                         rw_tx_cpl_valid,
+    output cpl_out_t                     rw_tx_cpl,
+    input  logic                         tx_rw_cpl_ready,
+    output logic     [ROWS_PER_SLOT-1:0] rw_tx_row_valid,
+    output row_t     [ROWS_PER_SLOT-1:0] rw_tx_row,
+    input  logic     [ROWS_PER_SLOT-1:0] tx_rw_row_pop,
+
+    output logic     [1:0] rw_tx_abort_valid,
+    output cpl_out_t [1:0] rw_tx_abort,
+    input  logic           tx_rw_abort_ready
+);
+
+  localparam int unsigned N_BANK = 4;
+  localparam int unsigned SLOT_TOTAL = N_TAG * SLOT_ROWS;
+  localparam int unsigned BANK_DEPTH = SLOT_TOTAL / N_BANK;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned GLOBAL_W = $clog2(SLOT_TOTAL);
+  localparam int unsigned TAG_IDX_W = $clog2(N_TAG);
+  localparam int unsigned FRAG_ENTRY_W = $bits(rw_frag_t);
+  localparam int unsigned HDR_DEPTH = 4;
+  localparam int unsigned ROW_DEPTH = 8;
+  localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1);
+
+  // Global row index of a slot row, nine rows per tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [GLOBAL_W-1:0] global_row(input logic [TAG_W-1:0] slot,
+                                                     input logic [SLOT_ROW_W-1:0] row);
+    logic [TAG_IDX_W-1:0] tag;
+    tag = TAG_IDX_W'(slot);
+    return GLOBAL_W'({tag, 3'b000}) + GLOBAL_W'(tag) + GLOBAL_W'(row);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Row capture and buffer writes
+
+  // Rows wait two cycles, while the tracker registers the slot and checks it
+  row_t [ROWS_PER_SLOT-1:0] lane0_row_s1;
+  row_t [ROWS_PER_SLOT-1:0] lane1_row_s1;
+  row_t [ROWS_PER_SLOT-1:0] lane0_row_q;
+  row_t [ROWS_PER_SLOT-1:0] lane1_row_q;
+  logic [       N_SLOT-1:0] lane_rows_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_rows_s1 <= '0;
+    end else begin
+      lane_rows_s1 <= {xl_rw_slot[1].row_valid != '0, xl_rw_slot[0].row_valid != '0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xl_rw_slot[0].row_valid != '0) begin
+      lane0_row_s1 <= xl_rw_slot[0].row;
+    end
+    if (xl_rw_slot[1].row_valid != '0) begin
+      lane1_row_s1 <= xl_rw_slot[1].row;
+    end
+    if (lane_rows_s1[0]) begin
+      lane0_row_q <= lane0_row_s1;
+    end
+    if (lane_rows_s1[1]) begin
+      lane1_row_q <= lane1_row_s1;
+    end
+  end
+
+  logic [N_BANK-1:0]                  bank_write;
+  logic [N_BANK-1:0][BANK_ADDR_W-1:0] bank_write_addr;
+  row_t [N_BANK-1:0]                  bank_write_data;
+
+  always_comb begin
+    bank_write      = '0;
+    bank_write_addr = '0;
+    bank_write_data = '0;
+    for (int k = 0; k < ROWS_PER_SLOT; k++) begin
+      if (trk_rw_wr.row_valid[k]) begin
+        bank_write[trk_rw_wr.row_global[k][1:0]]      = 1'b1;
+        bank_write_addr[trk_rw_wr.row_global[k][1:0]] = BANK_ADDR_W'(trk_rw_wr.row_global[k] >> 2);
+        bank_write_data[trk_rw_wr.row_global[k][1:0]] = lane0_row_q[k];
+      end
+    end
+  end
+
+  // Fragment of lane 1: dword j sits at dword offset + j of the two captured rows
+  rw_frag_t frag_write;
+
+  always_comb begin
+    logic [2*ROW_W-1:0] both_rows;
+    both_rows         = {lane1_row_q[1], lane1_row_q[0]};
+    frag_write.offset = trk_rw_wr.frag_offset;
+    frag_write.count  = trk_rw_wr.frag_count;
+    for (int j = 0; j < FRAG_DW; j++) begin
+      frag_write.data[32*j+:32] = both_rows[32*(32'(trk_rw_wr.frag_offset)+j)+:32];
+    end
+  end
+
+  // Piece stage
+
+  logic                               piece_valid_q;
+  // The slot is only used when the piece is taken, to start the row address
+  /* verilator lint_off UNUSEDSIGNAL */
+  rw_cmd_t                            piece_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                               piece_first_q;
+  logic     [         BYTE_POS_W-1:0] piece_pos_q;
+  logic     [         SLOT_ROW_W-1:0] piece_row_q;
+  logic                               piece_hdr_done_q;
+  logic                               piece_rows_done_q;
+  logic                               piece_tail_done_q;
+  rw_frag_t                           head_frag_q;
+  // A tail fragment always starts at dword 0 of the piece's last row
+  /* verilator lint_off UNUSEDSIGNAL */
+  rw_frag_t                           tail_frag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rw_frag_t                           head_frag_rdata;
+  rw_frag_t                           tail_frag_rdata;
+
+  logic                               cmd_accept;
+  logic                               cmd_load;
+  logic                               frag_conflict;
+  logic                               piece_done;
+
+  logic     [         BYTE_POS_W-1:0] piece_end;
+  logic     [         SLOT_ROW_W-1:0] piece_last_row;
+  logic     [         BYTE_POS_W-1:0] payload_bytes;
+  logic     [         BYTE_POS_W-1:0] chunk_limit;
+  logic     [         BYTE_POS_W-1:0] chunk_end;
+  logic     [         BYTE_POS_W-1:0] rcb_mask;
+  logic                               chunk_last;
+
+  logic                               hdr_push;
+  cpl_out_t                           hdr_wdata;
+  logic                               hdr_full;
+  logic                               hdr_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [$clog2(HDR_DEPTH+1)-1:0] hdr_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                               row_read;
+  logic     [           GLOBAL_W-1:0] read_global_q;
+  logic     [           GLOBAL_W-1:0] read_global;
+  logic     [        ROW_COUNT_W-1:0] row_count;
+  logic                               read_valid_q;
+  logic     [                    1:0] read_bank_q;
+  logic     [         SLOT_ROW_W-1:0] read_row_q;
+  logic                               read_head_q;
+  logic                               read_tail_q;
+  logic     [         SLOT_ROW_W-1:0] read_tail_row_q;
+
+  assign frag_conflict = trk_rw_wr.frag_valid && (trk_rw_cmd.action == ACT_FORWARD) &&
+                         ((trk_rw_cmd.head_frag && !trk_rw_wr.frag_tail) ||
+                          (trk_rw_cmd.tail_frag && trk_rw_wr.frag_tail));
+  assign rw_trk_cmd_ready = (!piece_valid_q || piece_done) && !frag_conflict;
+  assign cmd_accept = trk_rw_cmd_valid && rw_trk_cmd_ready;
+  assign cmd_load = cmd_accept && (trk_rw_cmd.action != ACT_DROP);
+
+  // Piece geometry, positions counted from the piece's row 0 with bit 6 of the address
+  assign payload_bytes = BYTE_POS_W'(piece_q.rec.piece_bytes);
+  assign piece_end = BYTE_POS_W'(piece_q.rec.start_addr) + payload_bytes;
+  assign piece_last_row = SLOT_ROW_W'((BYTE_POS_W'(piece_q.rec.start_addr[5:0]) + payload_bytes -
+                                       BYTE_POS_W'(1)) >> 6);
+  assign rcb_mask = cfg_rw_req.rcb_128 ? ~BYTE_POS_W'(127) : ~BYTE_POS_W'(63);
+
+  always_comb begin
+    logic [BYTE_POS_W-1:0] payload_max;
+    payload_max = (cfg_rw_req.max_payload >= 3'd3) ? BYTE_POS_W'(1024) :
+                                                     BYTE_POS_W'(size_code_bytes(
+        cfg_rw_req.max_payload));
+    chunk_limit = (piece_pos_q + payload_max) & rcb_mask;
+    chunk_last = (piece_end <= chunk_limit);
+    chunk_end = chunk_last ? piece_end : chunk_limit;
+  end
+
+  // Completion header of the next chunk, or of the end of the request
+  always_comb begin
+    logic [BYTE_POS_W-1:0] consumed;
+    logic                  tail_abort;
+    tail_abort           = piece_hdr_done_q && piece_q.abort_tail;
+    consumed             = piece_pos_q - BYTE_POS_W'(piece_q.rec.start_addr);
+    hdr_wdata            = '0;
+    hdr_wdata.hdr.typ    = TYPE_CPL;
+    hdr_wdata.hdr.tc     = piece_q.rec.tc;
+    hdr_wdata.hdr.attr   = piece_q.rec.attr;
+    hdr_wdata.hdr.req_id = piece_q.rec.req_id;
+    hdr_wdata.hdr.tag    = piece_q.rec.tag;
+    hdr_wdata.hdr.cpl_id = cfg_rw_req.bdf;
+    hdr_wdata.stamp      = oqy_rw_seq_count;
+    if (piece_q.action == ACT_END) begin
+      hdr_wdata.hdr.fmt        = FMT_3DW_NODATA;
+      hdr_wdata.hdr.cpl_status = piece_q.status;
+      hdr_wdata.hdr.byte_count = piece_q.rec.orig_remaining[11:0];
+      hdr_wdata.hdr.addr[6:0]  = piece_q.rec.start_addr;
+      hdr_wdata.no_stamp       = piece_q.no_stamp;
+    end else if (tail_abort) begin
+      hdr_wdata.hdr.fmt        = FMT_3DW_NODATA;
+      hdr_wdata.hdr.cpl_status = CPL_CA;
+      hdr_wdata.hdr.byte_count = 12'(piece_q.rec.orig_remaining - 13'(piece_q.rec.piece_bytes));
+      hdr_wdata.hdr.addr[6:0]  = {piece_q.rec.start_addr[6:2], 2'b00};
+      hdr_wdata.no_stamp       = 1'b1;
+    end else begin
+      hdr_wdata.hdr.fmt        = FMT_3DW_DATA;
+      hdr_wdata.hdr.ep         = piece_q.poisoned;
+      hdr_wdata.hdr.cpl_status = CPL_SC;
+      hdr_wdata.hdr.length     = 10'(((chunk_end + BYTE_POS_W'(3)) >> 2) - (piece_pos_q >> 2));
+      hdr_wdata.hdr.byte_count = 12'(piece_q.rec.orig_remaining - 13'(consumed));
+      hdr_wdata.hdr.addr[6:0]  = piece_pos_q[6:0];
+    end
+  end
+
+  // Header and row steps of this cycle
+  always_comb begin
+    hdr_push = 1'b0;
+    row_read = 1'b0;
+    if (piece_valid_q && !hdr_full) begin
+      if (piece_q.action == ACT_END) begin
+        hdr_push = 1'b1;
+      end else if (!piece_hdr_done_q || (piece_q.abort_tail && !piece_tail_done_q)) begin
+        hdr_push = 1'b1;
+      end
+    end
+    if (piece_valid_q && piece_q.action == ACT_FORWARD && !piece_rows_done_q &&
+        (32'(row_count) + 32'(read_valid_q) < ROW_DEPTH) && !bank_write[read_global[1:0]]) begin
+      row_read = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (piece_q.action == ACT_END) begin
+      piece_done = hdr_push;
+    end else begin
+      piece_done = (piece_hdr_done_q || (hdr_push && chunk_last && !piece_q.abort_tail)) &&
+                   (piece_rows_done_q || (row_read && piece_row_q == piece_last_row)) &&
+                   (!piece_q.abort_tail || piece_tail_done_q || (hdr_push && piece_hdr_done_q));
+    end
+  end
+
+  assign read_global = read_global_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_global_q <= '0;
+    end else if (cmd_load) begin
+      read_global_q <= global_row(trk_rw_cmd.slot, '0);
+    end else if (row_read && !piece_done) begin
+      read_global_q <= read_global_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      piece_valid_q     <= 1'b0;
+      piece_q           <= '0;
+      piece_first_q     <= 1'b0;
+      piece_pos_q       <= '0;
+      piece_row_q       <= '0;
+      piece_hdr_done_q  <= 1'b0;
+      piece_rows_done_q <= 1'b0;
+      piece_tail_done_q <= 1'b0;
+    end else begin
+      piece_first_q <= cmd_load;
+      if (cmd_load) begin
+        piece_valid_q     <= 1'b1;
+        piece_q           <= trk_rw_cmd;
+        piece_pos_q       <= BYTE_POS_W'(trk_rw_cmd.rec.start_addr);
+        piece_row_q       <= '0;
+        piece_hdr_done_q  <= 1'b0;
+        piece_rows_done_q <= (trk_rw_cmd.action != ACT_FORWARD);
+        piece_tail_done_q <= 1'b0;
+      end else if (piece_done) begin
+        piece_valid_q <= 1'b0;
+      end else if (piece_valid_q) begin
+        if (hdr_push) begin
+          if (piece_hdr_done_q) begin
+            piece_tail_done_q <= 1'b1;
+          end else begin
+            piece_pos_q <= chunk_end;
+            if (chunk_last) begin
+              piece_hdr_done_q <= 1'b1;
+            end
+          end
+        end
+        if (row_read) begin
+          piece_row_q <= piece_row_q + 1'b1;
+          if (piece_row_q == piece_last_row) begin
+            piece_rows_done_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // RAMs
+
+  row_t [N_BANK-1:0] bank_rdata;
+
+  for (genvar b = 0; b < N_BANK; b++) begin : g_bank
+    logic bank_read;
+    assign bank_read = row_read && (read_global[1:0] == 2'(b));
+    edy_ram_sp #(
+        .WIDTH(ROW_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_bank (
+        .clk      (clk),
+        .ram_en   (bank_write[b] || bank_read),
+        .ram_we   (bank_write[b]),
+        .ram_addr (bank_write[b] ? bank_write_addr[b] : BANK_ADDR_W'(read_global >> 2)),
+        .ram_wdata(bank_write_data[b]),
+        .ram_rdata(bank_rdata[b])
+    );
+  end
+
+  // Fragments are read when the piece is taken and held for its rows
+  logic head_frag_read;
+  logic tail_frag_read;
+  logic head_frag_write;
+  logic tail_frag_write;
+
+  assign head_frag_write = trk_rw_wr.frag_valid && !trk_rw_wr.frag_tail;
+  assign tail_frag_write = trk_rw_wr.frag_valid && trk_rw_wr.frag_tail;
+  assign head_frag_read  = cmd_load && trk_rw_cmd.head_frag;
+  assign tail_frag_read  = cmd_load && trk_rw_cmd.tail_frag;
+
+  edy_ram_sp #(
+      .WIDTH(FRAG_ENTRY_W),
+      .DEPTH(N_TAG)
+  ) u_head_frag (
+      .clk      (clk),
+      .ram_en   (head_frag_write || head_frag_read),
+      .ram_we   (head_frag_write),
+      .ram_addr (head_frag_write ? TAG_IDX_W'(trk_rw_wr.frag_slot) : TAG_IDX_W'(trk_rw_cmd.slot)),
+      .ram_wdata(frag_write),
+      .ram_rdata(head_frag_rdata)
+  );
+
+  edy_ram_sp #(
+      .WIDTH(FRAG_ENTRY_W),
+      .DEPTH(N_TAG)
+  ) u_tail_frag (
+      .clk      (clk),
+      .ram_en   (tail_frag_write || tail_frag_read),
+      .ram_we   (tail_frag_write),
+      .ram_addr (tail_frag_write ? TAG_IDX_W'(trk_rw_wr.frag_slot) : TAG_IDX_W'(trk_rw_cmd.slot)),
+      .ram_wdata(frag_write),
+      .ram_rdata(tail_frag_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_frag_q <= '0;
+      tail_frag_q <= '0;
+    end else if (piece_first_q) begin
+      head_frag_q <= piece_q.head_frag ? head_frag_rdata : '0;
+      tail_frag_q <= piece_q.tail_frag ? tail_frag_rdata : '0;
+    end
+  end
+
+  // Row read pipe and fragment overlay
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q    <= 1'b0;
+      read_bank_q     <= '0;
+      read_row_q      <= '0;
+      read_head_q     <= 1'b0;
+      read_tail_q     <= 1'b0;
+      read_tail_row_q <= '0;
+    end else begin
+      read_valid_q <= row_read;
+      if (row_read) begin
+        read_bank_q     <= read_global[1:0];
+        read_row_q      <= piece_row_q;
+        read_head_q     <= piece_q.head_frag;
+        read_tail_q     <= piece_q.tail_frag;
+        read_tail_row_q <= piece_last_row;
+      end
+    end
+  end
+
+  row_t row_out;
+
+  logic [7:0][31:0] head_dwords;
+  assign head_dwords = {96'b0, head_frag_q.data};
+
+  always_comb begin
+    row_out = bank_rdata[read_bank_q];
+    for (int d = 0; d < ROW_W / 32; d++) begin
+      logic [5:0] position;
+      logic [5:0] index;
+      position = {1'b0, read_row_q[0], 4'(d)};
+      index    = position - {2'b00, head_frag_q.offset};
+      if (read_head_q && read_row_q <= SLOT_ROW_W'(1) && position >= {2'b00, head_frag_q.offset} &&
+          index < {3'b000, head_frag_q.count}) begin
+        row_out[32*d+:32] = head_dwords[index[2:0]];
+      end
+      if (read_tail_q && read_row_q == read_tail_row_q && d < 32'(tail_frag_q.count)) begin
+        row_out[32*d+:32] = tail_frag_q.data[32*d+:32];
+      end
+    end
+  end
+
+  // Output queues
+
+  edy_fifo #(
+      .WIDTH($bits(cpl_out_t)),
+      .DEPTH(HDR_DEPTH)
+  ) u_hdr_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (hdr_push),
+      .fifo_wdata(hdr_wdata),
+      .fifo_pop  (rw_tx_cpl_valid && tx_rw_cpl_ready),
+      .fifo_full (hdr_full),
+      .fifo_empty(hdr_empty),
+      .fifo_rdata(rw_tx_cpl),
+      .fifo_count(hdr_count)
+  );
+
+  assign rw_tx_cpl_valid = !hdr_empty;
+
+  edy_np_fifo2 #(
+      .WIDTH(ROW_W),
+      .DEPTH(ROW_DEPTH)
+  ) u_row_fifo (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fifo_clear     (1'b0),
+      .fifo_push      (read_valid_q),
+      .fifo_wdata     (row_out),
+      .fifo_pop       (tx_rw_row_pop),
+      .fifo_head_valid(rw_tx_row_valid),
+      .fifo_head      (rw_tx_row),
+      .fifo_count     (row_count)
+  );
+
+  // Abort path
+
+  // The pair moves on together, and a lone odd abort moves to entry 0
+  cpl_out_t [1:0] abort_hdr;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      abort_hdr[k]                = '0;
+      abort_hdr[k].hdr.fmt        = FMT_3DW_NODATA;
+      abort_hdr[k].hdr.typ        = TYPE_CPL;
+      abort_hdr[k].hdr.tc         = trk_rw_abort[k].rec.tc;
+      abort_hdr[k].hdr.attr       = trk_rw_abort[k].rec.attr;
+      abort_hdr[k].hdr.req_id     = trk_rw_abort[k].rec.req_id;
+      abort_hdr[k].hdr.tag        = trk_rw_abort[k].rec.tag;
+      abort_hdr[k].hdr.cpl_id     = cfg_rw_req.bdf;
+      abort_hdr[k].hdr.cpl_status = trk_rw_abort[k].status;
+      abort_hdr[k].hdr.byte_count = trk_rw_abort[k].rec.orig_remaining[11:0];
+      abort_hdr[k].hdr.addr[6:0]  = trk_rw_abort[k].rec.start_addr;
+      abort_hdr[k].stamp          = oqy_rw_seq_count;
+      abort_hdr[k].no_stamp       = 1'b1;
+    end
+  end
+
+  assign rw_trk_abort_ready = (rw_tx_abort_valid == '0) || tx_rw_abort_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rw_tx_abort_valid <= '0;
+    end else if (rw_trk_abort_ready) begin
+      rw_tx_abort_valid <= {&trk_rw_abort_valid, |trk_rw_abort_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rw_trk_abort_ready && trk_rw_abort_valid != '0) begin
+      rw_tx_abort[0] <= trk_rw_abort_valid[0] ? abort_hdr[0] : abort_hdr[1];
+      rw_tx_abort[1] <= abort_hdr[1];
+    end
+  end
+
+endmodule

@@ -1,0 +1,314 @@
+// Completion checks on both parser lanes of one request path.
+// We register the slot headers, look up each completion's tag, and check its requester
+// ID, lower address, byte count and split against what the tag still expects. Lane 1
+// sees lane 0's update when both carry the same tag, and rows of a completion that
+// continues into later beats follow the decision made at its header.
+module edy_np_match
+  import edy_pkg::*;
+  import edy_np_pkg::*;
+#(
+    parameter  int unsigned N_TAG     = N_TAG_DEF,
+    localparam int unsigned TAG_IDX_W = $clog2(N_TAG)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // The rows go to the rewriter
+    /* verilator lint_off UNUSEDSIGNAL */
+    input xl_slot_t   [N_SLOT-1:0] xl_trk_slot,
+    input cfg_side_t               cfg_trk_cpl,
+    input np_record_t [ N_TAG-1:0] tag_record_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic [N_TAG-1:0]      tag_alloc_q,
+    input logic [N_TAG-1:0]      tag_far_open_q,
+    input logic [N_TAG-1:0]      tag_ended_q,
+    input logic [N_TAG-1:0][9:0] tag_remaining_q,
+    input logic [N_TAG-1:0][9:0] tag_rel_next_q,
+
+    output slot_event_t [N_SLOT-1:0] slot_event,
+    output err_evt_t    [N_SLOT-1:0] lane_evt,
+    output rw_wr_t                   trk_rw_wr
+);
+
+  typedef struct packed {
+    logic       alloc;
+    logic       far_open;
+    logic       ended;
+    logic [9:0] remaining;
+    logic [9:0] rel_next;
+    logic [6:0] start_addr;
+  } chk_view_t;
+
+  // Open completion that continues in the next beat
+  typedef struct packed {
+    logic                  active;
+    logic                  consume;
+    logic                  write;
+    logic                  final_cpl;
+    logic [TAG_IDX_W-1:0]  tag;
+    logic [SLOT_ROW_W-1:0] next_row;
+  } open_cpl_t;
+
+  // A completion header carries more fields than the check needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic chk_result_t check_cpl(input rx_hdr_t info, input logic in_range,
+                                            input chk_view_t view, input logic [15:0] bdf,
+                                            input logic rcb_128);
+    chk_result_t        result;
+    tlp_hdr_t           h;
+    logic               live;
+    logic        [12:0] byte_count;
+    logic        [10:0] len;
+    logic        [12:0] covered;
+    logic        [ 6:0] expect_addr;
+    logic        [ 4:0] end_dw;
+    logic               geometry_ok;
+    h                = info.hdr;
+    result           = '0;
+    result.log_type  = ERR_UNEXP_CPL;
+    result.status    = CPL_SC;
+    result.known     = in_range && view.alloc && view.far_open && (h.req_id == bdf);
+    live             = result.known && !view.ended;
+    byte_count       = (h.byte_count == '0) ? 13'd4096 : {1'b0, h.byte_count};
+    len              = length_dw(h.length);
+    covered          = 13'({len, 2'b00}) - 13'(h.addr[1:0]);
+    expect_addr      = 7'({view.start_addr[6], 6'b0} + view.rel_next);
+    end_dw           = h.addr[6:2] + len[4:0];
+    result.final_cpl = (covered >= byte_count);
+    if (result.final_cpl) begin
+      geometry_ok = (covered - byte_count) < 13'd4;
+    end else begin
+      geometry_ok = rcb_128 ? (end_dw == '0) : (end_dw[3:0] == '0);
+    end
+    geometry_ok = geometry_ok && (info.kind == KIND_CPLD) && (h.addr[6:0] == expect_addr) &&
+                  (byte_count == 13'(view.remaining)) && (view.remaining != '0);
+    result.bytes = result.final_cpl ? byte_count[9:0] : covered[9:0];
+
+    if (!result.known) begin
+      result.log = 1'b1;
+    end else if (h.cpl_status != CPL_SC) begin
+      result.log = 1'b1;
+      if (live) begin
+        result.status_end = 1'b1;
+        result.log_type   = ERR_CPL_STATUS;
+        result.status     = (h.cpl_status == CPL_CA) ? CPL_CA : CPL_UR;
+      end
+    end else if (geometry_ok) begin
+      result.consume  = 1'b1;
+      result.write    = live;
+      result.log      = !live || h.ep;
+      result.log_type = live ? ERR_POISONED : ERR_UNEXP_CPL;
+    end else begin
+      result.log      = 1'b1;
+      result.bad_end  = live;
+      result.log_type = live ? ERR_BAD_CPL : ERR_UNEXP_CPL;
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic chk_view_t view_of(
+      input logic [TAG_IDX_W-1:0] tag, input logic [N_TAG-1:0] alloc,
+      input logic [N_TAG-1:0] far_open, input logic [N_TAG-1:0] ended,
+      input logic [N_TAG-1:0][9:0] remaining, input logic [N_TAG-1:0][9:0] rel_next,
+      input np_record_t [N_TAG-1:0] record);
+    chk_view_t view;
+    view.alloc      = alloc[tag];
+    view.far_open   = far_open[tag];
+    view.ended      = ended[tag];
+    view.remaining  = remaining[tag];
+    view.rel_next   = rel_next[tag];
+    view.start_addr = record[tag].start_addr;
+    return view;
+  endfunction
+
+  // Slot headers are registered first, so the tag lookup starts from a flop
+  typedef struct packed {
+    logic                     hdr_valid;
+    logic                     is_cpl;
+    rx_hdr_t                  info;
+    logic [ROWS_PER_SLOT-1:0] row_valid;
+    logic                     eop;
+    logic                     eop_bad;
+  } lane_in_t;
+
+  lane_in_t [N_SLOT-1:0] lane_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_q <= '0;
+    end else begin
+      for (int s = 0; s < N_SLOT; s++) begin
+        lane_q[s].hdr_valid <= xl_trk_slot[s].hdr_valid;
+        lane_q[s].is_cpl    <= xl_trk_slot[s].dest == DEST_CPL;
+        lane_q[s].info      <= xl_trk_slot[s].info;
+        lane_q[s].row_valid <= xl_trk_slot[s].row_valid;
+        lane_q[s].eop       <= xl_trk_slot[s].eop;
+        lane_q[s].eop_bad   <= xl_trk_slot[s].eop_bad;
+      end
+    end
+  end
+
+  // Buffer rows of a slot row and the next, nine rows per tag
+  function automatic logic [ROWS_PER_SLOT-1:0][SLOT_GLOBAL_W-1:0] slot_rows(
+      input logic [TAG_IDX_W-1:0] tag, input logic [SLOT_ROW_W-1:0] row);
+    logic [ROWS_PER_SLOT-1:0][SLOT_GLOBAL_W-1:0] rows;
+    for (int k = 0; k < ROWS_PER_SLOT; k++) begin
+      rows[k] = SLOT_GLOBAL_W'({tag, 3'b000}) + SLOT_GLOBAL_W'(tag) + SLOT_GLOBAL_W'(row) +
+                SLOT_GLOBAL_W'(k);
+    end
+    return rows;
+  endfunction
+
+  open_cpl_t open_q;
+  open_cpl_t open_next;
+  rw_wr_t    rw_wr_next;
+
+  always_comb begin
+    chk_view_t                 view;
+    chk_view_t                 view_after;
+    logic                      in_range;
+    logic      [TAG_IDX_W-1:0] tag;
+    logic      [          2:0] rows;
+    tlp_hdr_t                  h;
+
+    slot_event = '0;
+    view       = '0;
+    open_next  = open_q;
+    rw_wr_next = '0;
+    lane_evt   = '0;
+    view_after = '0;
+
+    for (int s = 0; s < N_SLOT; s++) begin
+      h        = lane_q[s].info.hdr;
+      in_range = (h.tag < TAG_W'(N_TAG));
+      tag      = TAG_IDX_W'(h.tag);
+      rows     = 3'(lane_q[s].row_valid[0]) + 3'(lane_q[s].row_valid[1]);
+
+      if (s == 0 && !lane_q[0].hdr_valid) begin
+        // Rows and end of the open completion
+        if (open_q.active && (lane_q[0].row_valid != '0 || lane_q[0].eop)) begin
+          slot_event[0].valid = open_q.consume;
+          slot_event[0].tag   = TAG_W'(open_q.tag);
+          if (open_q.write) begin
+            rw_wr_next.row_valid  = lane_q[0].row_valid;
+            rw_wr_next.row_global = slot_rows(open_q.tag, open_q.next_row);
+          end
+          open_next.next_row = open_q.next_row + SLOT_ROW_W'(rows);
+          if (lane_q[0].eop) begin
+            slot_event[0].eop       = 1'b1;
+            slot_event[0].land      = open_q.write && open_q.final_cpl && !lane_q[0].eop_bad;
+            slot_event[0].eop_end   = open_q.write && lane_q[0].eop_bad;
+            slot_event[0].far_close = open_q.consume && open_q.final_cpl;
+            open_next.active        = 1'b0;
+          end
+          view_after = view_of(
+            open_q.tag,
+            tag_alloc_q,
+            tag_far_open_q,
+            tag_ended_q,
+            tag_remaining_q,
+            tag_rel_next_q,
+            tag_record_q
+          );
+          if (slot_event[0].eop_end) begin
+            view_after.ended = 1'b1;
+          end
+          if (slot_event[0].far_close) begin
+            view_after.far_open = 1'b0;
+          end
+        end
+      end else if (lane_q[s].hdr_valid) begin
+        open_next = '0;
+        if (lane_q[s].is_cpl) begin
+          view = view_of(
+            tag,
+            tag_alloc_q,
+            tag_far_open_q,
+            tag_ended_q,
+            tag_remaining_q,
+            tag_rel_next_q,
+            tag_record_q
+          );
+          // Lane 1 sees what lane 0 did to the same tag in this beat
+          if (s == 1 && slot_event[0].valid && slot_event[0].tag == h.tag) begin
+            view = view_after;
+          end
+          slot_event[s].valid = 1'b1;
+          slot_event[s].tag = h.tag;
+          slot_event[s].poisoned = h.ep;
+          slot_event[s].hdr_update = 1'b1;
+          slot_event[s].result =
+              check_cpl(lane_q[s].info, in_range, view, cfg_trk_cpl.bdf, cfg_trk_cpl.rcb_128);
+          slot_event[s].new_remaining = view.remaining - slot_event[s].result.bytes;
+          slot_event[s].new_rel_next = view.rel_next + slot_event[s].result.bytes;
+          lane_evt[s].valid = slot_event[s].result.log;
+          lane_evt[s].typ = slot_event[s].result.log_type;
+          lane_evt[s].hdr = h;
+
+          if (slot_event[s].result.write && lane_q[s].row_valid != '0) begin
+            if (s == 0) begin
+              rw_wr_next.row_valid  = lane_q[0].row_valid;
+              rw_wr_next.row_global = slot_rows(tag, view.rel_next[9:6]);
+            end else begin
+              // Lane 1 rows hold at most the five payload dwords of segment 1
+              rw_wr_next.frag_valid = 1'b1;
+              rw_wr_next.frag_slot = TAG_W'(tag);
+              rw_wr_next.frag_tail = (view.rel_next != {4'b0, view.start_addr[5:0]});
+              rw_wr_next.frag_offset = h.addr[5:2];
+              rw_wr_next.frag_count = lane_q[1].eop ? 3'(length_dw(h.length)) :
+                  3'(5'd16 - {1'b0, h.addr[5:2]});
+              slot_event[s].frag = 1'b1;
+              slot_event[s].frag_tail = rw_wr_next.frag_tail;
+            end
+          end
+
+          if (lane_q[s].eop) begin
+            slot_event[s].eop = 1'b1;
+            slot_event[s].land      = slot_event[s].result.write && slot_event[s].result.final_cpl &&
+                                      !lane_q[s].eop_bad;
+            slot_event[s].eop_end = slot_event[s].result.write && lane_q[s].eop_bad;
+            slot_event[s].far_close = slot_event[s].result.consume &&
+                                      slot_event[s].result.final_cpl;
+          end else begin
+            open_next.active    = 1'b1;
+            open_next.consume   = slot_event[s].result.consume;
+            open_next.write     = slot_event[s].result.write;
+            open_next.final_cpl = slot_event[s].result.final_cpl;
+            open_next.tag       = tag;
+            open_next.next_row  = view.rel_next[9:6] + SLOT_ROW_W'(rows);
+          end
+
+          // State after this slot, for lane 1
+          view_after = view;
+          if (slot_event[s].result.consume) begin
+            view_after.remaining = slot_event[s].new_remaining;
+            view_after.rel_next  = slot_event[s].new_rel_next;
+          end
+          if (slot_event[s].result.status_end || slot_event[s].result.bad_end ||
+              slot_event[s].eop_end) begin
+            view_after.ended = 1'b1;
+          end
+          if (slot_event[s].result.status_end || slot_event[s].far_close) begin
+            view_after.far_open = 1'b0;
+          end
+        end else if (!lane_q[s].eop) begin
+          // Another kind of TLP stays open, and its rows are not ours
+          open_next.active = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q    <= '0;
+      trk_rw_wr <= '0;
+    end else begin
+      open_q    <= open_next;
+      trk_rw_wr <= rw_wr_next;
+    end
+  end
+
+endmodule

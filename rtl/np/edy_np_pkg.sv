@@ -1,0 +1,100 @@
+// Types shared by the tracker and the completion rewriter of one request path
+package edy_np_pkg;
+  import edy_pkg::*;
+
+  localparam int unsigned SLOT_ROWS = 9;
+  localparam int unsigned PIECE_MAX_BYTES = 512;
+  localparam int unsigned FRAG_DW = 5;
+  localparam int unsigned FRAG_W = FRAG_DW * 32;
+  localparam int unsigned SLOT_ROW_W = 4;
+  localparam int unsigned BYTE_POS_W = 11;
+  localparam int unsigned SLOT_GLOBAL_W = $clog2(N_TAG_MAX * SLOT_ROWS);
+
+  // What the rewriter makes of one piece
+  typedef enum logic [1:0] {
+    ACT_FORWARD,
+    ACT_END,
+    ACT_DROP
+  } rw_action_e;
+
+  // Rewrite record of a piece, kept per tag
+  typedef struct packed {
+    logic [15:0]          req_id;
+    logic [TAG_W-1:0]     tag;
+    logic [2:0]           tc;
+    logic [2:0]           attr;
+    logic [12:0]          orig_remaining;
+    logic [6:0]           start_addr;
+    logic [9:0]           piece_bytes;
+    logic [WIN_IDX_W-1:0] win;
+  } np_record_t;
+
+  // One piece handed to the rewriter
+  typedef struct packed {
+    rw_action_e       action;
+    np_record_t       rec;
+    logic [TAG_W-1:0] slot;
+    cpl_status_e      status;
+    logic             poisoned;
+    logic             no_stamp;
+    logic             head_frag;
+    logic             tail_frag;
+    logic             abort_tail;
+  } rw_cmd_t;
+
+  // A data-less completer abort for a read that has sent nothing yet
+  typedef struct packed {
+    np_record_t  rec;
+    cpl_status_e status;
+  } rw_abort_t;
+
+  // Reassembly writes for the rows that the rewriter registered last cycle
+  typedef struct packed {
+    logic [ROWS_PER_SLOT-1:0]                    row_valid;
+    logic [ROWS_PER_SLOT-1:0][SLOT_GLOBAL_W-1:0] row_global;
+    logic                                        frag_valid;
+    logic                                        frag_tail;
+    logic [TAG_W-1:0]                            frag_slot;
+    logic [3:0]                                  frag_offset;
+    logic [2:0]                                  frag_count;
+  } rw_wr_t;
+
+  // A fragment as stored: dword 0 lands at frag_offset of its first row
+  typedef struct packed {
+    logic [3:0]        offset;
+    logic [2:0]        count;
+    logic [FRAG_W-1:0] data;
+  } rw_frag_t;
+
+  // Outcome of the checks on one completion header
+  typedef struct packed {
+    logic        known;
+    logic        consume;
+    logic        write;
+    logic        final_cpl;
+    logic        status_end;
+    cpl_status_e status;
+    logic        bad_end;
+    logic        log;
+    err_type_e   log_type;
+    logic [9:0]  bytes;
+  } chk_result_t;
+
+  // What one parser lane did to a tag, slot 0 before slot 1
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+    logic             hdr_update;
+    chk_result_t      result;
+    logic             eop;
+    logic             land;
+    logic             eop_end;
+    logic             far_close;
+    logic             poisoned;
+    logic             frag;
+    logic             frag_tail;
+    logic [9:0]       new_remaining;
+    logic [9:0]       new_rel_next;
+  } slot_event_t;
+
+endpackage

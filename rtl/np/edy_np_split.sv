@@ -1,0 +1,437 @@
+// Request splitter of one request path.
+// Requests from the crossing queue wait in a two-entry buffer and are cut into pieces,
+// one per cycle, each taking the lowest free tag. A request that expires, or whose far
+// side goes down, before all its pieces are out is cut short and the rest is answered
+// with a completer abort.
+module edy_np_split
+  import edy_pkg::*;
+  import edy_np_pkg::*;
+#(
+    parameter  int unsigned N_TAG     = N_TAG_DEF,
+    localparam int unsigned TAG_IDX_W = $clog2(N_TAG)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic    oq_trk_np_valid,
+    input  np_req_t oq_trk_np,
+    output logic    trk_oq_np_ready,
+
+    output logic    trk_tx_np_valid,
+    output np_out_t trk_tx_np,
+    input  logic    tx_trk_np_ready,
+
+    // Only the far side's bdf, read request size and tag enable are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_side_t              cfg_trk_cpl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input seq_t                   oqx_trk_seq_count,
+    input logic      [N_SLOT-1:0] oq_trk_inflight_inc,
+    input logic                   err_trk_req_down,
+    input logic                   err_trk_cpl_down,
+    input logic                   age_tick_q,
+
+    input logic [    N_TAG-1:0] tag_alloc_q,
+    input logic [    N_TAG-1:0] tag_token_wait_q,
+    input logic [    N_TAG-1:0] tag_token_discard_q,
+    input logic                 svc_valid_q,
+    input logic [TAG_IDX_W-1:0] svc_tag_q,
+    input logic [          1:0] abt_valid_q,
+    input logic [1:0][TAG_IDX_W-1:0] abt_tag_q,
+    input logic                 rw_trk_cmd_ready,
+
+    // New piece
+    output logic                       split_issue,
+    output logic       [TAG_IDX_W-1:0] split_tag,
+    output np_record_t                 split_record,
+    output logic       [    AGE_W-1:0] split_age,
+    output logic                       split_orphan,
+    output logic                       split_head,
+    output logic                       split_lead,
+    output logic                       split_last,
+
+    // Link to the previous piece of the request, or cut the chain after it
+    output logic [TAG_IDX_W-1:0] split_prev,
+    output logic                 split_link,
+    output logic                 split_cut_done,
+    output logic                 split_cut_mark,
+
+    // Tagless abort, and a request finished here
+    output logic                    split_abort_req,
+    output rw_cmd_t                 split_abort_cmd,
+    output logic                    split_finished,
+    output logic    [WIN_IDX_W-1:0] split_win,
+    output logic                    split_busy
+);
+
+  localparam int unsigned BASE_TAGS = 256;
+  localparam int unsigned QUEUED_W = 8;
+
+  logic                    split_valid_q;
+  // The held request keeps its whole np_req_t, of which translation fields go unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  np_req_t                 split_req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [    AGE_W-1:0] split_age_q;
+  logic                    split_orphan_q;
+  logic                    split_first_q;
+  logic    [TAG_IDX_W-1:0] split_prev_q;
+  logic    [         10:0] split_dw_left_q;
+  logic    [         11:0] split_addr_lo_q;
+  logic    [         12:0] split_remaining_q;
+  logic    [         10:0] split_piece_dw_q;
+  logic                    split_is_read_q;
+
+  logic                    accept;
+  logic    [         10:0] accept_len_dw;
+  logic    [         12:0] accept_total;
+  logic    [         10:0] accept_piece_dw;
+  logic                    orphan_in;
+
+  logic    [         10:0] piece_dw;
+  logic                    piece_last;
+  logic    [          3:0] piece_first_be;
+  logic    [          3:0] piece_last_be;
+  logic    [         12:0] piece_bytes;
+  logic    [          6:0] piece_start;
+  logic    [         63:0] piece_addr;
+  np_out_t                 piece_out;
+
+  logic                    split_expired;
+  logic                    split_cut;
+  logic                    prev_waiting;
+  logic                    prev_ended;
+  logic                    split_stall;
+  logic                    issue;
+
+  logic                    split_abort_fire;
+  logic                    split_done;
+  logic                    split_done_request;
+
+  logic                    alloc_valid;
+  logic    [TAG_IDX_W-1:0] alloc_tag;
+  logic    [    N_TAG-1:0] alloc_request;
+
+  logic                    np_fifo_clear;
+  // Only the first head of the request queue is presented
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [          1:0] np_fifo_head_valid;
+  np_out_t [          1:0] np_fifo_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [          1:0] np_fifo_count;
+  logic    [          1:0] np_fifo_pop;
+
+  // Orphans still queued in the crossing queue
+  logic    [ QUEUED_W-1:0] queued_q;
+  logic    [ QUEUED_W-1:0] orphan_left_q;
+  logic    [ QUEUED_W-1:0] queued_incs;
+
+  assign queued_incs = QUEUED_W'(oq_trk_inflight_inc[0]) + QUEUED_W'(oq_trk_inflight_inc[1]);
+  assign orphan_in   = err_trk_req_down || (orphan_left_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q      <= '0;
+      orphan_left_q <= '0;
+    end else begin
+      if (accept && queued_q + queued_incs == '0) begin
+        queued_q <= '0;
+      end else begin
+        queued_q <= queued_q + queued_incs - QUEUED_W'(accept);
+      end
+      // Everything in the queue while the requester is down belongs to the old link
+      if (err_trk_req_down) begin
+        orphan_left_q <= queued_q + queued_incs - QUEUED_W'(accept && queued_q + queued_incs != '0);
+      end else if (accept && orphan_left_q != '0) begin
+        orphan_left_q <= orphan_left_q - 1'b1;
+      end
+    end
+  end
+
+  // Two-entry input buffer, so that ready comes from a flop and one request per
+  // cycle still flows. Buffered requests keep ageing.
+  np_req_t [1:0] inbuf_q;
+  logic    [1:0] inbuf_valid_q;
+  logic    [1:0] inbuf_orphan_q;
+  logic          load;
+  np_req_t       head_req;
+
+  function automatic np_req_t aged(input np_req_t request, input logic tick);
+    np_req_t result;
+    result = request;
+    if (tick && request.age < AGE_EXPIRED) begin
+      result.age = request.age + 1'b1;
+    end
+    return result;
+  endfunction
+
+  assign trk_oq_np_ready = !inbuf_valid_q[1];
+  assign accept = oq_trk_np_valid && trk_oq_np_ready;
+  assign head_req = inbuf_q[0];
+  assign load = inbuf_valid_q[0] && (!split_valid_q || split_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inbuf_q        <= '0;
+      inbuf_valid_q  <= '0;
+      inbuf_orphan_q <= '0;
+    end else begin
+      np_req_t [1:0] entry;
+      logic [1:0]    valid;
+      logic [1:0]    orphan;
+      entry  = inbuf_q;
+      valid  = inbuf_valid_q;
+      orphan = inbuf_orphan_q | {2{err_trk_req_down}};
+      if (load) begin
+        entry[0]  = entry[1];
+        valid     = {1'b0, valid[1]};
+        orphan[0] = orphan[1];
+      end
+      for (int e = 0; e < 2; e++) begin
+        entry[e] = aged(entry[e], age_tick_q);
+      end
+      if (accept) begin
+        if (!valid[0]) begin
+          entry[0]  = aged(oq_trk_np, age_tick_q);
+          valid[0]  = 1'b1;
+          orphan[0] = orphan_in;
+        end else begin
+          entry[1]  = aged(oq_trk_np, age_tick_q);
+          valid[1]  = 1'b1;
+          orphan[1] = orphan_in;
+        end
+      end
+      inbuf_q        <= entry;
+      inbuf_valid_q  <= valid;
+      inbuf_orphan_q <= orphan;
+    end
+  end
+
+  // Request geometry at loading
+  always_comb begin
+    accept_len_dw = length_dw(head_req.hdr.length);
+    case (head_req.kind)
+      KIND_MRD:
+      accept_total = read_byte_count(accept_len_dw, head_req.hdr.first_be, head_req.hdr.last_be);
+      KIND_CAS: accept_total = 13'({accept_len_dw, 1'b0});
+      default: accept_total = 13'({accept_len_dw, 2'b00});
+    endcase
+    if (head_req.kind != KIND_MRD) begin
+      accept_piece_dw = 11'd1024;
+    end else if (cfg_trk_cpl.max_read_req >= 3'd2) begin
+      accept_piece_dw = 11'(PIECE_MAX_BYTES / 4);
+    end else begin
+      accept_piece_dw = 11'(size_code_bytes(cfg_trk_cpl.max_read_req) >> 2);
+    end
+  end
+
+  // Next piece
+  always_comb begin
+    logic [ 3:0] orig_first_be;
+    logic [ 3:0] orig_last_be;
+    logic [11:0] first_cut_end;
+    orig_first_be = split_req_q.hdr.first_be;
+    orig_last_be  = split_req_q.hdr.last_be;
+    // A request longer than a piece is first cut at the last 128-byte boundary within
+    // one piece of its start, so that every piece but the last ends on any RCB.
+    first_cut_end = (12'(split_addr_lo_q[11:2]) + 12'(split_piece_dw_q)) & ~12'(31);
+    piece_last    = (split_dw_left_q <= split_piece_dw_q);
+    if (piece_last) begin
+      piece_dw = split_dw_left_q;
+    end else if (split_first_q) begin
+      piece_dw = 11'(first_cut_end - 12'(split_addr_lo_q[11:2]));
+    end else begin
+      piece_dw = split_piece_dw_q;
+    end
+    if (piece_dw == 11'd1) begin
+      piece_first_be = split_first_q ? orig_first_be : orig_last_be;
+      piece_last_be  = 4'h0;
+    end else begin
+      piece_first_be = split_first_q ? orig_first_be : 4'hF;
+      piece_last_be  = piece_last ? orig_last_be : 4'hF;
+    end
+    if (split_is_read_q) begin
+      piece_bytes = read_byte_count(piece_dw, piece_first_be, piece_last_be);
+      piece_start = {split_addr_lo_q[6:2], first_byte_offset(piece_first_be)};
+    end else begin
+      piece_bytes = split_remaining_q;
+      piece_start = split_addr_lo_q[6:0];
+    end
+    piece_addr             = {split_req_q.hdr.addr[63:12], split_addr_lo_q[11:2], 2'b00};
+
+    piece_out              = '0;
+    piece_out.hdr          = split_req_q.hdr;
+    piece_out.hdr.fmt      = {1'b0, split_req_q.hdr.fmt[1], piece_addr[63:32] != '0};
+    piece_out.hdr.td       = 1'b0;
+    piece_out.hdr.ep       = 1'b0;
+    piece_out.hdr.length   = piece_dw[9:0];
+    piece_out.hdr.req_id   = cfg_trk_cpl.bdf;
+    piece_out.hdr.tag      = TAG_W'(alloc_tag);
+    piece_out.hdr.first_be = piece_first_be;
+    piece_out.hdr.last_be  = piece_last_be;
+    piece_out.hdr.addr     = piece_addr;
+    piece_out.stamp        = oqx_trk_seq_count;
+    piece_out.operand      = split_req_q.operand;
+  end
+
+  // Allocation from tags that are free; tags past 255 need 10-bit tags
+  always_comb begin
+    for (int t = 0; t < N_TAG; t++) begin
+      alloc_request[t] = !tag_alloc_q[t] && (t < BASE_TAGS || cfg_trk_cpl.ext_tag_en);
+    end
+  end
+
+  edy_np_pick #(
+      .N(N_TAG)
+  ) u_alloc_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pick_request(alloc_request),
+      .pick_take   (issue),
+      .pick_valid  (alloc_valid),
+      .pick_index  (alloc_tag)
+  );
+
+  // Splitter decisions
+  assign split_expired = (split_age_q >= AGE_EXPIRED) || err_trk_cpl_down;
+  assign prev_waiting = !split_first_q && tag_token_wait_q[split_prev_q];
+  assign prev_ended = prev_waiting && tag_token_discard_q[split_prev_q];
+  // The previous piece must not be linked while a service stage holds it
+  always_comb begin
+    split_stall = svc_valid_q && (svc_tag_q == split_prev_q);
+    for (int h = 0; h < 2; h++) begin
+      if (abt_valid_q[h] && abt_tag_q[h] == split_prev_q) split_stall = 1'b1;
+    end
+    split_stall = split_stall && !split_first_q;
+  end
+  assign split_cut = split_valid_q && !split_stall && (split_expired || prev_ended);
+
+  // Tagless completer abort: nothing issued yet, or the rest after a piece already served
+  assign split_abort_req = split_cut && !split_orphan_q && !prev_ended && !err_trk_req_down &&
+                           (split_first_q || prev_waiting);
+  assign split_abort_fire = split_abort_req && !svc_valid_q && rw_trk_cmd_ready;
+
+  assign issue = split_valid_q && !split_stall && !split_expired && !prev_ended && alloc_valid &&
+                 (np_fifo_count < 2'd2);
+
+  assign split_done = (issue && piece_last) ||
+                      (split_cut && (!split_abort_req || split_abort_fire));
+  // The request is finished here unless a served piece will finish it
+  assign split_done_request = split_cut && (split_first_q || prev_waiting);
+
+  always_comb begin
+    split_abort_cmd                    = '0;
+    split_abort_cmd.action             = ACT_END;
+    split_abort_cmd.status             = CPL_CA;
+    split_abort_cmd.no_stamp           = 1'b1;
+    split_abort_cmd.rec.req_id         = split_req_q.hdr.req_id;
+    split_abort_cmd.rec.tag            = split_req_q.hdr.tag;
+    split_abort_cmd.rec.tc             = split_req_q.hdr.tc;
+    split_abort_cmd.rec.attr           = split_req_q.hdr.attr;
+    split_abort_cmd.rec.orig_remaining = split_remaining_q;
+    split_abort_cmd.rec.win            = split_req_q.win;
+    if (split_first_q && split_is_read_q) begin
+      split_abort_cmd.rec.start_addr = {
+        split_addr_lo_q[6:2], first_byte_offset(split_req_q.hdr.first_be)
+      };
+    end else begin
+      split_abort_cmd.rec.start_addr = {split_addr_lo_q[6:2], 2'b00};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_valid_q     <= 1'b0;
+      split_req_q       <= '0;
+      split_age_q       <= '0;
+      split_orphan_q    <= 1'b0;
+      split_first_q     <= 1'b0;
+      split_prev_q      <= '0;
+      split_dw_left_q   <= '0;
+      split_addr_lo_q   <= '0;
+      split_remaining_q <= '0;
+      split_piece_dw_q  <= '0;
+      split_is_read_q   <= 1'b0;
+    end else begin
+      if (load) begin
+        split_valid_q     <= 1'b1;
+        split_req_q       <= head_req;
+        split_age_q       <= aged(head_req, age_tick_q).age;
+        split_orphan_q    <= inbuf_orphan_q[0] || err_trk_req_down;
+        split_first_q     <= 1'b1;
+        split_dw_left_q   <= accept_len_dw;
+        split_addr_lo_q   <= {head_req.hdr.addr[11:2], 2'b00};
+        split_remaining_q <= accept_total;
+        split_piece_dw_q  <= accept_piece_dw;
+        split_is_read_q   <= (head_req.kind == KIND_MRD);
+      end else begin
+        if (split_done) begin
+          split_valid_q <= 1'b0;
+        end
+        if (age_tick_q && split_age_q < AGE_EXPIRED) begin
+          split_age_q <= split_age_q + 1'b1;
+        end
+        if (err_trk_req_down) begin
+          split_orphan_q <= 1'b1;
+        end
+        if (issue) begin
+          split_first_q     <= 1'b0;
+          split_prev_q      <= alloc_tag;
+          split_dw_left_q   <= split_dw_left_q - piece_dw;
+          split_addr_lo_q   <= split_addr_lo_q + {piece_dw[9:0], 2'b00};
+          split_remaining_q <= split_remaining_q - piece_bytes;
+        end
+      end
+    end
+  end
+
+  // Requests toward the far egress; withdrawn when the far side goes down
+  assign np_fifo_clear = err_trk_cpl_down;
+  assign trk_tx_np_valid = np_fifo_head_valid[0] && !err_trk_cpl_down;
+  assign trk_tx_np = np_fifo_head[0];
+  assign np_fifo_pop = {1'b0, trk_tx_np_valid && tx_trk_np_ready};
+
+  edy_np_fifo2 #(
+      .WIDTH($bits(np_out_t)),
+      .DEPTH(2)
+  ) u_np_fifo (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fifo_clear     (np_fifo_clear),
+      .fifo_push      (issue),
+      .fifo_wdata     (piece_out),
+      .fifo_pop       (np_fifo_pop),
+      .fifo_head_valid(np_fifo_head_valid),
+      .fifo_head      (np_fifo_head),
+      .fifo_count     (np_fifo_count)
+  );
+
+  // Toward the tracker
+  assign split_issue    = issue;
+  assign split_tag      = alloc_tag;
+  assign split_age      = split_age_q;
+  assign split_orphan   = split_orphan_q || err_trk_req_down;
+  assign split_head     = split_first_q || prev_waiting;
+  assign split_lead     = split_first_q;
+  assign split_last     = piece_last;
+  assign split_prev     = split_prev_q;
+  assign split_link     = split_valid_q && !split_first_q && issue;
+  assign split_cut_done = split_valid_q && !split_first_q && split_done && split_cut;
+  assign split_cut_mark = !prev_ended;
+  assign split_finished = split_done && split_done_request;
+  assign split_win      = split_req_q.win;
+  assign split_busy     = split_valid_q || (np_fifo_count != '0);
+
+  always_comb begin
+    split_record                = '0;
+    split_record.req_id         = split_req_q.hdr.req_id;
+    split_record.tag            = split_req_q.hdr.tag;
+    split_record.tc             = split_req_q.hdr.tc;
+    split_record.attr           = split_req_q.hdr.attr;
+    split_record.orig_remaining = split_remaining_q;
+    split_record.start_addr     = piece_start;
+    split_record.piece_bytes    = piece_bytes[9:0];
+    split_record.win            = split_req_q.win;
+  end
+
+endmodule

@@ -1,0 +1,723 @@
+// Non-posted tracker of one request path. We cut each crossing read into pieces of at
+// most 512 bytes on 128-byte boundaries, and a piece leaves only with a tag, a record and a
+// reassembly slot of its own, so completion space is reserved before the request goes out.
+// Far completions are checked on both parser lanes against their tag, and the pieces of a
+// read go to the rewriter in address order once whole or ended.
+module edy_np_track
+  import edy_pkg::*;
+  import edy_np_pkg::*;
+#(
+    parameter  int unsigned N_WIN     = N_WIN_DEF,
+    parameter  int unsigned N_TAG     = N_TAG_DEF,
+    parameter  int unsigned QUAR_LOG2 = 27,
+    localparam int unsigned TAG_IDX_W = $clog2(N_TAG)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Requests from the crossing queue
+    input  logic    oq_trk_np_valid,
+    input  np_req_t oq_trk_np,
+    output logic    trk_oq_np_ready,
+
+    // Requests toward the far egress
+    output logic    trk_tx_np_valid,
+    output np_out_t trk_tx_np,
+    input  logic    tx_trk_np_ready,
+
+    // Completions from the far translation; the rows go to the rewriter
+    /* verilator lint_off UNUSEDSIGNAL */
+    input xl_slot_t [N_SLOT-1:0] xl_trk_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Only the far side's bdf, read request size, RCB and tag enable are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input seq_t      oqx_trk_seq_count,
+    input cfg_side_t cfg_trk_cpl,
+
+    // Registers and timeout; the in-flight counts are read only
+    input  reg_req_t                  regs_trk_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     [REG_DATA_W-1:0] trk_regs_rdata,
+    input  logic     [          15:0] regs_trk_timeout_us,
+
+    input logic [N_SLOT-1:0]                oq_trk_inflight_inc,
+    input logic [N_SLOT-1:0][WIN_IDX_W-1:0] oq_trk_inflight_win,
+
+    input logic err_trk_req_down,
+    input logic err_trk_cpl_down,
+
+    output logic                  trk_oq_age_tick,
+    output err_evt_t [N_SLOT-1:0] trk_err_evt,
+    output logic                  trk_err_flush_done,
+
+    // Toward the rewriter
+    output rw_wr_t  trk_rw_wr,
+    output logic    trk_rw_cmd_valid,
+    output rw_cmd_t trk_rw_cmd,
+    input  logic    rw_trk_cmd_ready,
+
+    // Completer aborts of reads that sent nothing yet, two per cycle
+    output logic      [1:0] trk_rw_abort_valid,
+    output rw_abort_t [1:0] trk_rw_abort,
+    input  logic            rw_trk_abort_ready
+);
+
+  localparam int unsigned US_CYCLES = 533;
+  localparam int unsigned INFLIGHT_W = 16;
+  localparam logic [1:0] QUAR_DONE = 2'd2;
+
+  if (N_TAG < N_TAG_MIN || N_TAG > N_TAG_MAX || (N_TAG & (N_TAG - 1)) != 0) begin : g_tag_check
+    $error("edy_np_track: N_TAG must be a power of two in range");
+  end
+
+  // Timeout and quarantine ticks
+
+  // An eighth of a microsecond is 66.625 cycles. We add 8 per cycle and wrap at 533, so
+  // ticks come 66 or 67 cycles apart and exactly eight fall in each microsecond.
+  logic [          9:0] eighth_acc_q;
+  logic                 eighth_tick;
+  logic [         15:0] eighth_count_q;
+  logic [         15:0] timeout_eighths;
+  logic                 age_tick_q;
+  logic [QUAR_LOG2-1:0] quar_count_q;
+  logic                 quar_tick;
+
+  assign eighth_tick = (eighth_acc_q >= 10'(US_CYCLES - 8));
+  assign timeout_eighths = (regs_trk_timeout_us == '0) ? 16'd1 : regs_trk_timeout_us;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eighth_acc_q <= '0;
+    end else if (eighth_tick) begin
+      eighth_acc_q <= eighth_acc_q + 10'd8 - 10'(US_CYCLES);
+    end else begin
+      eighth_acc_q <= eighth_acc_q + 10'd8;
+    end
+  end
+
+  // One age tick per timeout/8, that is per timeout_us eighths of a microsecond
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eighth_count_q <= '0;
+      age_tick_q     <= 1'b0;
+    end else begin
+      age_tick_q <= 1'b0;
+      if (eighth_tick) begin
+        if (eighth_count_q + 16'd1 >= timeout_eighths) begin
+          eighth_count_q <= '0;
+          age_tick_q     <= 1'b1;
+        end else begin
+          eighth_count_q <= eighth_count_q + 16'd1;
+        end
+      end
+    end
+  end
+
+  assign trk_oq_age_tick = age_tick_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quar_count_q <= '0;
+    end else begin
+      quar_count_q <= quar_count_q + 1'b1;
+    end
+  end
+
+  assign quar_tick = &quar_count_q;
+
+  // Per-tag state
+
+  logic        [    N_TAG-1:0]                tag_alloc_q;
+  logic        [    N_TAG-1:0]                tag_far_open_q;
+  logic        [    N_TAG-1:0]                tag_landed_q;
+  logic        [    N_TAG-1:0]                tag_ended_q;
+  logic        [    N_TAG-1:0]                tag_bridge_end_q;
+  logic        [    N_TAG-1:0]                tag_timed_out_q;
+  cpl_status_e [    N_TAG-1:0]                tag_status_q;
+  logic        [    N_TAG-1:0]                tag_poison_q;
+  logic        [    N_TAG-1:0]                tag_orphan_q;
+  logic        [    N_TAG-1:0]                tag_head_q;
+  logic        [    N_TAG-1:0]                tag_lead_q;
+  logic        [    N_TAG-1:0]                tag_head_discard_q;
+  logic        [    N_TAG-1:0]                tag_served_q;
+  logic        [    N_TAG-1:0]                tag_token_wait_q;
+  logic        [    N_TAG-1:0]                tag_token_discard_q;
+  logic        [    N_TAG-1:0]                tag_passed_q;
+  logic        [    N_TAG-1:0]                tag_last_q;
+  logic        [    N_TAG-1:0]                tag_cut_q;
+  logic        [    N_TAG-1:0]                tag_next_valid_q;
+  logic        [    N_TAG-1:0][TAG_IDX_W-1:0] tag_next_q;
+  logic        [    N_TAG-1:0]                tag_head_frag_q;
+  logic        [    N_TAG-1:0]                tag_tail_frag_q;
+  logic        [    N_TAG-1:0][          1:0] tag_quar_q;
+  logic        [    N_TAG-1:0][    AGE_W-1:0] tag_age_q;
+  logic        [    N_TAG-1:0][          9:0] tag_remaining_q;
+  logic        [    N_TAG-1:0][          9:0] tag_rel_next_q;
+  np_record_t  [    N_TAG-1:0]                tag_record_q;
+
+  // Splitter
+  logic                                       split_issue;
+  logic        [TAG_IDX_W-1:0]                split_tag;
+  np_record_t                                 split_record;
+  logic        [    AGE_W-1:0]                split_age;
+  logic                                       split_orphan;
+  logic                                       split_head;
+  logic                                       split_lead;
+  logic                                       split_last;
+  logic        [TAG_IDX_W-1:0]                split_prev;
+  logic                                       split_link;
+  logic                                       split_cut_done;
+  logic                                       split_cut_mark;
+  logic                                       split_abort_req;
+  rw_cmd_t                                    split_abort_cmd;
+  logic                                       split_finished;
+  logic        [WIN_IDX_W-1:0]                split_win;
+  logic                                       split_busy;
+
+  // Service stages, declared early for the splitter stall
+  logic                                       svc_valid_q;
+  logic        [TAG_IDX_W-1:0]                svc_tag_q;
+  logic        [          1:0]                abt_valid_q;
+  logic        [          1:0][TAG_IDX_W-1:0] abt_tag_q;
+
+  edy_np_split #(
+      .N_TAG(N_TAG)
+  ) u_split (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .oq_trk_np_valid    (oq_trk_np_valid),
+      .oq_trk_np          (oq_trk_np),
+      .trk_oq_np_ready    (trk_oq_np_ready),
+      .trk_tx_np_valid    (trk_tx_np_valid),
+      .trk_tx_np          (trk_tx_np),
+      .tx_trk_np_ready    (tx_trk_np_ready),
+      .cfg_trk_cpl        (cfg_trk_cpl),
+      .oqx_trk_seq_count  (oqx_trk_seq_count),
+      .oq_trk_inflight_inc(oq_trk_inflight_inc),
+      .err_trk_req_down   (err_trk_req_down),
+      .err_trk_cpl_down   (err_trk_cpl_down),
+      .age_tick_q         (age_tick_q),
+      .tag_alloc_q        (tag_alloc_q),
+      .tag_token_wait_q   (tag_token_wait_q),
+      .tag_token_discard_q(tag_token_discard_q),
+      .svc_valid_q        (svc_valid_q),
+      .svc_tag_q          (svc_tag_q),
+      .abt_valid_q        (abt_valid_q),
+      .abt_tag_q          (abt_tag_q),
+      .rw_trk_cmd_ready   (rw_trk_cmd_ready),
+      .split_issue        (split_issue),
+      .split_tag          (split_tag),
+      .split_record       (split_record),
+      .split_age          (split_age),
+      .split_orphan       (split_orphan),
+      .split_head         (split_head),
+      .split_lead         (split_lead),
+      .split_last         (split_last),
+      .split_prev         (split_prev),
+      .split_link         (split_link),
+      .split_cut_done     (split_cut_done),
+      .split_cut_mark     (split_cut_mark),
+      .split_abort_req    (split_abort_req),
+      .split_abort_cmd    (split_abort_cmd),
+      .split_finished     (split_finished),
+      .split_win          (split_win),
+      .split_busy         (split_busy)
+  );
+
+  // Completion lanes
+  slot_event_t [N_SLOT-1:0] slot_event;
+  err_evt_t    [N_SLOT-1:0] lane_evt;
+
+  edy_np_match #(
+      .N_TAG(N_TAG)
+  ) u_match (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .xl_trk_slot    (xl_trk_slot),
+      .cfg_trk_cpl    (cfg_trk_cpl),
+      .tag_record_q   (tag_record_q),
+      .tag_alloc_q    (tag_alloc_q),
+      .tag_far_open_q (tag_far_open_q),
+      .tag_ended_q    (tag_ended_q),
+      .tag_remaining_q(tag_remaining_q),
+      .tag_rel_next_q (tag_rel_next_q),
+      .slot_event     (slot_event),
+      .lane_evt       (lane_evt),
+      .trk_rw_wr      (trk_rw_wr)
+  );
+
+  // Service: pieces to the rewriter in chain order
+
+  logic     [    N_TAG-1:0] svc_request;
+  logic                     svc_pick_valid;
+  logic     [TAG_IDX_W-1:0] svc_pick_tag;
+  logic                     svc_take;
+  logic                     svc_fire;
+  rw_cmd_t                  svc_cmd;
+  logic                     svc_discard;
+  logic                     svc_log;
+  logic                     svc_log_ok;
+  logic                     svc_request_done;
+  err_evt_t                 svc_evt;
+
+  // A read that ends before any of it was handed on is answered on the abort path. Every
+  // other piece keeps the one service path, so its end follows its earlier completions.
+  logic [N_TAG-1:0] abortable;
+  logic [N_TAG-1:0] in_service;
+
+  always_comb begin
+    in_service = '0;
+    if (svc_valid_q) in_service[svc_tag_q] = 1'b1;
+    for (int h = 0; h < 2; h++) begin
+      if (abt_valid_q[h]) in_service[abt_tag_q[h]] = 1'b1;
+    end
+    for (int t = 0; t < N_TAG; t++) begin
+      abortable[t] = tag_alloc_q[t] && tag_lead_q[t] && !tag_served_q[t] && tag_ended_q[t] &&
+                     tag_bridge_end_q[t] && !tag_timed_out_q[t] && !tag_orphan_q[t];
+      svc_request[t] = tag_alloc_q[t] && tag_head_q[t] && !tag_served_q[t] &&
+                       (tag_landed_q[t] || tag_ended_q[t] || tag_head_discard_q[t]) &&
+                       !abortable[t] && !in_service[t];
+    end
+  end
+
+  edy_np_pick #(
+      .N(N_TAG)
+  ) u_svc_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pick_request(svc_request),
+      .pick_take   (svc_take),
+      .pick_valid  (svc_pick_valid),
+      .pick_index  (svc_pick_tag)
+  );
+
+  assign svc_take = svc_pick_valid && (!svc_valid_q || svc_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      svc_valid_q <= 1'b0;
+      svc_tag_q   <= '0;
+    end else if (!svc_valid_q || svc_fire) begin
+      svc_valid_q <= svc_pick_valid;
+      svc_tag_q   <= svc_pick_tag;
+    end
+  end
+
+  always_comb begin
+    logic [TAG_IDX_W-1:0] t;
+    t                 = svc_tag_q;
+    svc_discard       = tag_head_discard_q[t] || tag_orphan_q[t] || err_trk_req_down;
+    svc_cmd           = '0;
+    svc_cmd.rec       = tag_record_q[t];
+    svc_cmd.slot      = TAG_W'(t);
+    svc_cmd.poisoned  = tag_poison_q[t];
+    svc_cmd.head_frag = tag_head_frag_q[t];
+    svc_cmd.tail_frag = tag_tail_frag_q[t];
+    svc_cmd.status    = CPL_SC;
+    if (svc_discard) begin
+      svc_cmd.action = ACT_DROP;
+    end else if (tag_ended_q[t]) begin
+      svc_cmd.action   = ACT_END;
+      svc_cmd.status   = tag_status_q[t];
+      svc_cmd.no_stamp = tag_bridge_end_q[t];
+    end else begin
+      svc_cmd.action     = ACT_FORWARD;
+      svc_cmd.abort_tail = tag_cut_q[t];
+    end
+
+    svc_log                = svc_valid_q && (svc_cmd.action == ACT_END) && tag_timed_out_q[t];
+    svc_evt                = '0;
+    svc_evt.valid          = svc_log;
+    svc_evt.typ            = ERR_CPL_TIMEOUT;
+    svc_evt.hdr.fmt        = FMT_3DW_NODATA;
+    svc_evt.hdr.typ        = TYPE_MEM;
+    svc_evt.hdr.tc         = tag_record_q[t].tc;
+    svc_evt.hdr.attr       = tag_record_q[t].attr;
+    svc_evt.hdr.req_id     = cfg_trk_cpl.bdf;
+    svc_evt.hdr.tag        = TAG_W'(t);
+    svc_evt.hdr.addr[6:0]  = tag_record_q[t].start_addr;
+    svc_evt.hdr.byte_count = 12'(tag_record_q[t].piece_bytes);
+    svc_request_done       = tag_last_q[t];
+  end
+
+  // Abort service: even and odd tags each have a picker and a stage, so two aborts leave
+  // per cycle and a full table toward a failed side drains in half the time
+  localparam int unsigned HALF_TAG = N_TAG / 2;
+  localparam int unsigned HALF_IDX_W = TAG_IDX_W - 1;
+  localparam int unsigned HALF_GROUP = (HALF_TAG >= 32) ? 16 : 8;
+
+  logic [1:0]                 abt_pick_valid;
+  logic [1:0][HALF_IDX_W-1:0] abt_pick_index;
+  logic [1:0]                 abt_take;
+  logic [1:0]                 abt_fire;
+  logic [1:0]                 abt_drop;
+  logic [1:0]                 abt_done;
+
+  for (genvar h = 0; h < 2; h++) begin : g_abt
+    logic [HALF_TAG-1:0] request;
+
+    always_comb begin
+      for (int i = 0; i < HALF_TAG; i++) begin
+        request[i] = abortable[2*i+h] && !in_service[2*i+h];
+      end
+    end
+
+    edy_np_pick #(
+        .N    (HALF_TAG),
+        .GROUP(HALF_GROUP)
+    ) u_abt_pick (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .pick_request(request),
+        .pick_take   (abt_take[h]),
+        .pick_valid  (abt_pick_valid[h]),
+        .pick_index  (abt_pick_index[h])
+    );
+
+    assign abt_take[h] = abt_pick_valid[h] && (!abt_valid_q[h] || abt_fire[h]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        abt_valid_q[h] <= 1'b0;
+        abt_tag_q[h]   <= '0;
+      end else if (!abt_valid_q[h] || abt_fire[h]) begin
+        abt_valid_q[h] <= abt_pick_valid[h];
+        abt_tag_q[h]   <= {abt_pick_index[h], 1'(h)};
+      end
+    end
+
+    // A requester that went down meanwhile gets nothing
+    assign abt_drop[h] = tag_orphan_q[abt_tag_q[h]] || err_trk_req_down;
+    assign abt_fire[h] = abt_valid_q[h] && (abt_drop[h] || rw_trk_abort_ready);
+    assign abt_done[h] = abt_fire[h] && tag_last_q[abt_tag_q[h]];
+
+    assign trk_rw_abort_valid[h]  = abt_valid_q[h] && !abt_drop[h];
+    assign trk_rw_abort[h].rec    = tag_record_q[abt_tag_q[h]];
+    assign trk_rw_abort[h].status = tag_status_q[abt_tag_q[h]];
+  end
+
+  // A timeout log is held for one free event slot, and the next timeout waits for it.
+  // Taking the slot from a register keeps the lane checks out of the service path.
+  err_evt_t held_evt_q;
+  logic     held_valid_q;
+
+  assign svc_log_ok = !svc_log || !held_valid_q;
+  assign svc_fire = svc_valid_q && rw_trk_cmd_ready && svc_log_ok;
+
+  // Command port: served pieces first, then the splitter's tagless aborts
+  assign trk_rw_cmd_valid = (svc_valid_q && svc_log_ok) || (split_abort_req && !svc_valid_q);
+  assign trk_rw_cmd = svc_valid_q ? svc_cmd : split_abort_cmd;
+
+  // Error events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_err_evt  <= '0;
+      held_evt_q   <= '0;
+      held_valid_q <= 1'b0;
+    end else begin
+      trk_err_evt <= lane_evt;
+      if (held_valid_q && !lane_evt[1].valid) begin
+        trk_err_evt[1] <= held_evt_q;
+        held_valid_q   <= 1'b0;
+      end else if (held_valid_q && !lane_evt[0].valid) begin
+        trk_err_evt[0] <= held_evt_q;
+        held_valid_q   <= 1'b0;
+      end
+      if (svc_fire && svc_log) begin
+        held_evt_q   <= svc_evt;
+        held_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  // Tag state updates
+
+  logic svc_token_discard;
+  assign svc_token_discard = svc_discard || (svc_cmd.action == ACT_END);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_alloc_q         <= '0;
+      tag_far_open_q      <= '0;
+      tag_landed_q        <= '0;
+      tag_ended_q         <= '0;
+      tag_bridge_end_q    <= '0;
+      tag_timed_out_q     <= '0;
+      tag_status_q        <= '0;
+      tag_poison_q        <= '0;
+      tag_orphan_q        <= '0;
+      tag_head_q          <= '0;
+      tag_lead_q          <= '0;
+      tag_head_discard_q  <= '0;
+      tag_served_q        <= '0;
+      tag_token_wait_q    <= '0;
+      tag_token_discard_q <= '0;
+      tag_passed_q        <= '0;
+      tag_last_q          <= '0;
+      tag_cut_q           <= '0;
+      tag_next_valid_q    <= '0;
+      tag_next_q          <= '0;
+      tag_head_frag_q     <= '0;
+      tag_tail_frag_q     <= '0;
+      tag_quar_q          <= '0;
+      tag_age_q           <= '0;
+      tag_remaining_q     <= '0;
+      tag_rel_next_q      <= '0;
+      for (int t = 0; t < N_TAG; t++) begin
+        tag_record_q[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < N_TAG; t++) begin
+        logic [TAG_IDX_W-1:0] index;
+        index = TAG_IDX_W'(t);
+
+        // Release once served, token passed, and no late completion can come
+        if (tag_alloc_q[t] && tag_served_q[t] && tag_passed_q[t] &&
+            (!tag_far_open_q[t] || tag_quar_q[t] == QUAR_DONE)) begin
+          tag_alloc_q[t] <= 1'b0;
+        end
+
+        // Quarantine of a served tag whose far request may still answer
+        if (quar_tick && tag_alloc_q[t] && tag_served_q[t] && tag_passed_q[t] &&
+            tag_far_open_q[t] && tag_quar_q[t] != QUAR_DONE) begin
+          tag_quar_q[t] <= tag_quar_q[t] + 2'd1;
+        end
+
+        // Ageing of waiting pieces
+        if (age_tick_q && tag_alloc_q[t] && !tag_served_q[t] && !tag_landed_q[t] &&
+            !tag_ended_q[t] && tag_far_open_q[t]) begin
+          tag_age_q[t] <= tag_age_q[t] + 1'b1;
+          if (tag_age_q[t] + 1'b1 >= AGE_EXPIRED) begin
+            tag_ended_q[t]      <= 1'b1;
+            tag_timed_out_q[t]  <= 1'b1;
+            tag_bridge_end_q[t] <= 1'b1;
+            tag_status_q[t]     <= CPL_CA;
+          end
+        end
+
+        // Requester side down
+        if (err_trk_req_down && tag_alloc_q[t]) begin
+          tag_orphan_q[t] <= 1'b1;
+        end
+
+        // Completion lanes, in stream order
+        for (int s = 0; s < N_SLOT; s++) begin
+          if (slot_event[s].valid && slot_event[s].tag == TAG_W'(t)) begin
+            if (slot_event[s].hdr_update) begin
+              if (slot_event[s].result.consume) begin
+                tag_remaining_q[t] <= slot_event[s].new_remaining;
+                tag_rel_next_q[t]  <= slot_event[s].new_rel_next;
+              end
+              if (slot_event[s].result.write && slot_event[s].poisoned) begin
+                tag_poison_q[t] <= 1'b1;
+              end
+              if (slot_event[s].result.status_end) begin
+                tag_ended_q[t]    <= 1'b1;
+                tag_status_q[t]   <= slot_event[s].result.status;
+                tag_far_open_q[t] <= 1'b0;
+              end
+              if (slot_event[s].result.bad_end) begin
+                tag_ended_q[t]      <= 1'b1;
+                tag_bridge_end_q[t] <= 1'b1;
+                tag_status_q[t]     <= CPL_CA;
+              end
+              if (slot_event[s].frag) begin
+                if (slot_event[s].frag_tail) begin
+                  tag_tail_frag_q[t] <= 1'b1;
+                end else begin
+                  tag_head_frag_q[t] <= 1'b1;
+                end
+              end
+            end
+            if (slot_event[s].eop) begin
+              if (slot_event[s].land) begin
+                tag_landed_q[t] <= 1'b1;
+              end
+              if (slot_event[s].eop_end) begin
+                tag_ended_q[t]      <= 1'b1;
+                tag_bridge_end_q[t] <= 1'b1;
+                tag_status_q[t]     <= CPL_CA;
+              end
+              if (slot_event[s].far_close) begin
+                tag_far_open_q[t] <= 1'b0;
+              end
+            end
+          end
+        end
+
+        // Far side down: outstanding pieces end with completer abort
+        if (err_trk_cpl_down && tag_alloc_q[t]) begin
+          tag_far_open_q[t] <= 1'b0;
+          if (!tag_landed_q[t] && !tag_ended_q[t]) begin
+            tag_ended_q[t]      <= 1'b1;
+            tag_bridge_end_q[t] <= 1'b1;
+            tag_status_q[t]     <= CPL_CA;
+          end
+        end
+
+        // Service
+        if (svc_fire && svc_tag_q == index) begin
+          tag_served_q[t] <= 1'b1;
+          if (tag_last_q[t] || tag_next_valid_q[t]) begin
+            tag_passed_q[t] <= 1'b1;
+          end else begin
+            tag_token_wait_q[t]    <= 1'b1;
+            tag_token_discard_q[t] <= svc_token_discard;
+          end
+        end
+        if (svc_fire && !tag_last_q[svc_tag_q] && tag_next_valid_q[svc_tag_q] &&
+            tag_next_q[svc_tag_q] == index) begin
+          tag_head_q[t]         <= 1'b1;
+          tag_head_discard_q[t] <= svc_token_discard;
+        end
+
+        // Abort service ends the read, so the rest of its chain is discarded
+        for (int h = 0; h < 2; h++) begin
+          if (abt_fire[h] && abt_tag_q[h] == index) begin
+            tag_served_q[t] <= 1'b1;
+            if (tag_last_q[t] || tag_next_valid_q[t]) begin
+              tag_passed_q[t] <= 1'b1;
+            end else begin
+              tag_token_wait_q[t]    <= 1'b1;
+              tag_token_discard_q[t] <= 1'b1;
+            end
+          end
+          if (abt_fire[h] && !tag_last_q[abt_tag_q[h]] && tag_next_valid_q[abt_tag_q[h]] &&
+              tag_next_q[abt_tag_q[h]] == index) begin
+            tag_head_q[t]         <= 1'b1;
+            tag_head_discard_q[t] <= 1'b1;
+          end
+        end
+
+        // Splitter: link to the previous piece, or cut the chain after it
+        if (split_prev == index && split_link) begin
+          if (tag_token_wait_q[t]) begin
+            tag_token_wait_q[t] <= 1'b0;
+            tag_passed_q[t]     <= 1'b1;
+          end else begin
+            tag_next_valid_q[t] <= 1'b1;
+            tag_next_q[t]       <= split_tag;
+          end
+        end
+        if (split_prev == index && split_cut_done) begin
+          if (tag_token_wait_q[t]) begin
+            tag_token_wait_q[t] <= 1'b0;
+            tag_passed_q[t]     <= 1'b1;
+          end else begin
+            tag_last_q[t] <= 1'b1;
+            tag_cut_q[t]  <= split_cut_mark;
+          end
+        end
+
+        // Allocation of a new piece
+        if (split_issue && split_tag == index) begin
+          tag_alloc_q[t] <= 1'b1;
+          tag_far_open_q[t] <= 1'b1;
+          tag_landed_q[t] <= 1'b0;
+          tag_ended_q[t] <= 1'b0;
+          tag_bridge_end_q[t] <= 1'b0;
+          tag_timed_out_q[t] <= 1'b0;
+          tag_status_q[t] <= CPL_SC;
+          tag_poison_q[t] <= 1'b0;
+          tag_orphan_q[t] <= split_orphan;
+          tag_head_q[t] <= split_head;
+          tag_lead_q[t] <= split_lead;
+          tag_head_discard_q[t] <= 1'b0;
+          tag_served_q[t] <= 1'b0;
+          tag_token_wait_q[t] <= 1'b0;
+          tag_token_discard_q[t] <= 1'b0;
+          tag_passed_q[t] <= 1'b0;
+          tag_last_q[t] <= split_last;
+          tag_cut_q[t] <= 1'b0;
+          tag_next_valid_q[t] <= 1'b0;
+          tag_head_frag_q[t] <= 1'b0;
+          tag_tail_frag_q[t] <= 1'b0;
+          tag_quar_q[t] <= '0;
+          tag_age_q[t] <= split_age;
+          tag_remaining_q[t] <= split_record.piece_bytes;
+          tag_rel_next_q[t] <= {4'b0, split_record.start_addr[5:0]};
+          tag_record_q[t] <= split_record;
+        end
+      end
+    end
+  end
+
+  // In-flight counts per window, register reads, flush state
+
+  logic [    N_WIN-1:0][INFLIGHT_W-1:0] inflight_q;
+  logic                                 done_svc;
+  logic                                 done_split;
+  logic [WIN_IDX_W-1:0]                 done_svc_win;
+
+  assign done_svc     = svc_fire && svc_request_done;
+  assign done_svc_win = tag_record_q[svc_tag_q].win;
+  assign done_split   = split_finished;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else begin
+      for (int w = 0; w < N_WIN; w++) begin
+        logic [INFLIGHT_W-1:0] count;
+        count = inflight_q[w];
+        for (int s = 0; s < N_SLOT; s++) begin
+          if (oq_trk_inflight_inc[s] && oq_trk_inflight_win[s] == WIN_IDX_W'(w)) begin
+            count = count + 1'b1;
+          end
+        end
+        if (done_svc && done_svc_win == WIN_IDX_W'(w)) begin
+          count = count - 1'b1;
+        end
+        if (done_split && split_win == WIN_IDX_W'(w)) begin
+          count = count - 1'b1;
+        end
+        for (int h = 0; h < 2; h++) begin
+          if (abt_done[h] && tag_record_q[abt_tag_q[h]].win == WIN_IDX_W'(w)) begin
+            count = count - 1'b1;
+          end
+        end
+        inflight_q[w] <= count;
+      end
+    end
+  end
+
+  // In-flight count of window w at REG_WIN_BASE + 32w + WIN_OFS_INFLIGHT
+  function automatic logic [31:0] inflight_read(input logic [REG_ADDR_W-1:0] addr,
+                                                input logic [N_WIN-1:0][INFLIGHT_W-1:0] counts);
+    logic [REG_ADDR_W-1:0] offset;
+    logic [31:0] value;
+    offset = addr - REG_WIN_BASE;
+    value  = '0;
+    for (int w = 0; w < N_WIN; w++) begin
+      if (addr >= REG_WIN_BASE && offset == REG_ADDR_W'(REG_WIN_STRIDE * w) + REG_ADDR_W'(WIN_OFS_INFLIGHT)) begin
+        value = 32'(counts[w]);
+      end
+    end
+    return value;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_regs_rdata <= '0;
+    end else if (regs_trk_req.valid && !regs_trk_req.write) begin
+      trk_regs_rdata[31:0] <= inflight_read(regs_trk_req.addr, inflight_q);
+      trk_regs_rdata[63:32] <= regs_trk_req.wide ? inflight_read(
+          regs_trk_req.addr + REG_ADDR_W'(4), inflight_q
+      ) : '0;
+    end else begin
+      trk_regs_rdata <= '0;
+    end
+  end
+
+  // Flush is done when no piece toward the far side is left unserved
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_err_flush_done <= 1'b0;
+    end else begin
+      trk_err_flush_done <= !split_busy && !svc_valid_q && (abt_valid_q == '0) &&
+                            ((tag_alloc_q & ~tag_served_q) == '0);
+    end
+  end
+
+endmodule

@@ -1,0 +1,9 @@
+rtl/pkg/edy_pkg.sv
+rtl/np/edy_np_pkg.sv
+rtl/np/edy_np_pick.sv
+rtl/np/edy_np_fifo2.sv
+rtl/np/edy_np_split.sv
+rtl/np/edy_np_match.sv
+rtl/np/edy_np_track.sv
+rtl/np/edy_cpl_rewrite.sv
+rtl/np/edy_np_path.sv
