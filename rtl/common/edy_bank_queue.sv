@@ -1,0 +1,271 @@
+// Queue in four one-port RAM banks, entry p in bank p mod 4, taking up to
+// N_WRITE entries and handing out up to N_READ entries per cycle. Writes always
+// win a bank; reads prefetch published entries in order into a small flop
+// output FIFO. Pushed entries stay invisible until published, and a discard
+// drops every unpublished entry before this cycle's pushes. When the reader
+// has caught up, entries published in the cycle they are pushed also go
+// straight into the output FIFO and skip the RAM read.
+module edy_bank_queue #(
+    parameter int unsigned WIDTH = 64,
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned N_WRITE = 2,
+    parameter int unsigned N_READ = 1,
+    parameter int unsigned OUT_DEPTH = 4,
+    localparam int unsigned PTR_W = $clog2(DEPTH),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          queue_discard,
+    input  logic [N_WRITE-1:0]            queue_push,
+    input  logic [N_WRITE-1:0][WIDTH-1:0] queue_wdata,
+    input  logic [COUNT_W-1:0]            queue_publish,
+    input  logic [ N_READ-1:0]            queue_pop,
+    output logic [ N_READ-1:0]            queue_valid,
+    output logic [ N_READ-1:0][WIDTH-1:0] queue_rdata,
+    output logic [COUNT_W-1:0]            queue_count,
+    output logic [  PTR_W-1:0]            queue_write_ptr,
+    output logic [  PTR_W-1:0]            queue_head_ptr
+);
+
+  localparam int unsigned N_BANK = 4;
+  localparam int unsigned BANK_DEPTH = DEPTH / N_BANK;
+  localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned N_FILL = (N_WRITE > N_READ) ? N_WRITE : N_READ;
+
+  if (DEPTH % N_BANK != 0 || DEPTH < 2 * N_BANK) begin : g_depth_check
+    $error("edy_bank_queue needs DEPTH a multiple of four and at least eight");
+  end
+  if (N_WRITE > N_BANK || N_READ > 2 ||
+      OUT_DEPTH < 2 * N_READ + 1 || OUT_DEPTH < N_WRITE) begin : g_port_check
+    $error("edy_bank_queue port counts do not fit its banks or output FIFO");
+  end
+
+  function automatic logic [PTR_W-1:0] ptr_add(input logic [PTR_W-1:0] ptr,
+                                               input logic [COUNT_W-1:0] amount);
+    logic [PTR_W:0] sum;
+    sum = {1'b0, ptr} + (PTR_W + 1)'(amount);
+    return (sum >= (PTR_W + 1)'(DEPTH)) ? PTR_W'(sum - (PTR_W + 1)'(DEPTH)) : PTR_W'(sum);
+  endfunction
+
+  function automatic logic [OUT_PTR_W-1:0] out_add(input logic [OUT_PTR_W-1:0] ptr,
+                                                   input logic [OUT_COUNT_W-1:0] amount);
+    logic [OUT_PTR_W:0] sum;
+    sum = {1'b0, ptr} + (OUT_PTR_W + 1)'(amount);
+    return (sum >= (OUT_PTR_W + 1)'(OUT_DEPTH)) ?
+        OUT_PTR_W'(sum - (OUT_PTR_W + 1)'(OUT_DEPTH)) : OUT_PTR_W'(sum);
+  endfunction
+
+  logic [      PTR_W-1:0]                  write_ptr_q;
+  logic [      PTR_W-1:0]                  publish_ptr_q;
+  logic [      PTR_W-1:0]                  read_ptr_q;
+  logic [      PTR_W-1:0]                  head_ptr_q;
+  logic [    COUNT_W-1:0]                  count_q;
+  logic [    COUNT_W-1:0]                  unpublished_q;
+  logic [    COUNT_W-1:0]                  unread_q;
+
+  logic [      PTR_W-1:0]                  write_base;
+  logic [    COUNT_W-1:0]                  push_count;
+  logic [    COUNT_W-1:0]                  discard_count;
+  logic [    COUNT_W-1:0]                  pop_count;
+  logic [    N_WRITE-1:0][      PTR_W-1:0] push_pos;
+
+  logic                                    bypass;
+  logic [    N_WRITE-1:0]                  bypass_lane;
+  logic [     N_BANK-1:0]                  bank_write;
+  logic [     N_BANK-1:0][BANK_ADDR_W-1:0] bank_write_addr;
+  logic [     N_BANK-1:0][      WIDTH-1:0] bank_wdata;
+
+  logic [OUT_COUNT_W-1:0]                  out_room;
+  logic [     N_READ-1:0]                  read_issue;
+  logic                                    issue_chain;
+  logic [    COUNT_W-1:0]                  read_step;
+  logic [     N_READ-1:0][      PTR_W-1:0] read_pos;
+  logic [     N_BANK-1:0]                  bank_read;
+  logic [     N_BANK-1:0][BANK_ADDR_W-1:0] bank_read_addr;
+  logic [     N_BANK-1:0][      WIDTH-1:0] bank_rdata;
+
+  logic [     N_READ-1:0]                  inflight_q;
+  logic [     N_READ-1:0][            1:0] inflight_bank_q;
+  logic [OUT_COUNT_W-1:0]                  inflight_count;
+
+  logic [      WIDTH-1:0]                  out_mem         [OUT_DEPTH];
+  logic [  OUT_PTR_W-1:0]                  out_write_q;
+  logic [  OUT_PTR_W-1:0]                  out_read_q;
+  logic [OUT_COUNT_W-1:0]                  out_count_q;
+  logic [     N_FILL-1:0]                  fill_lane;
+  logic [     N_FILL-1:0][      WIDTH-1:0] fill_data;
+  logic [OUT_COUNT_W-1:0]                  fill_count;
+
+  // Push positions, after any discard
+  assign write_base = queue_discard ? publish_ptr_q : write_ptr_q;
+  assign discard_count = queue_discard ? unpublished_q : '0;
+
+  always_comb begin
+    push_count = '0;
+    for (int i = 0; i < N_WRITE; i++) begin
+      push_pos[i] = ptr_add(write_base, COUNT_W'(i));
+      push_count += COUNT_W'(queue_push[i]);
+    end
+  end
+
+  always_comb begin
+    pop_count = '0;
+    for (int j = 0; j < N_READ; j++) begin
+      pop_count += COUNT_W'(queue_pop[j]);
+    end
+  end
+
+  // Bypass when nothing older waits anywhere
+  assign inflight_count = OUT_COUNT_W'($countones(inflight_q));
+  assign bypass = (unread_q == '0) && (unpublished_q == discard_count) &&
+      (inflight_q == '0) && (queue_publish != '0) &&
+      ({1'b0, queue_publish} <= (COUNT_W + 1)'(OUT_DEPTH - int'(out_count_q)));
+
+  always_comb begin
+    for (int i = 0; i < N_WRITE; i++) begin
+      bypass_lane[i] = bypass && queue_push[i] && (COUNT_W'(i) < queue_publish);
+    end
+  end
+
+  // Bank writes, also for entries that take the bypass, to keep the bypass
+  // decision off the RAM address path
+  always_comb begin
+    bank_write = '0;
+    bank_write_addr = '0;
+    bank_wdata = '0;
+    for (int i = 0; i < N_WRITE; i++) begin
+      if (queue_push[i]) begin
+        bank_write[push_pos[i][1:0]] = 1'b1;
+        bank_write_addr[push_pos[i][1:0]] = BANK_ADDR_W'(push_pos[i] >> 2);
+        bank_wdata[push_pos[i][1:0]] = queue_wdata[i];
+      end
+    end
+  end
+
+  // Read prefetch into free banks
+  assign out_room = OUT_COUNT_W'(OUT_DEPTH) - out_count_q - inflight_count;
+
+  always_comb begin
+    bank_read = '0;
+    bank_read_addr = '0;
+    issue_chain = 1'b1;
+    for (int j = 0; j < N_READ; j++) begin
+      read_pos[j] = ptr_add(read_ptr_q, COUNT_W'(j));
+      read_issue[j] = issue_chain && (COUNT_W'(j) < unread_q) && (OUT_COUNT_W'(j) < out_room) &&
+          !bank_write[read_pos[j][1:0]];
+      issue_chain = read_issue[j];
+      if (read_issue[j]) begin
+        bank_read[read_pos[j][1:0]] = 1'b1;
+        bank_read_addr[read_pos[j][1:0]] = BANK_ADDR_W'(read_pos[j] >> 2);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < N_BANK; b++) begin : g_bank
+    edy_ram_sp #(
+        .WIDTH(WIDTH),
+        .DEPTH(BANK_DEPTH)
+    ) u_ram (
+        .clk(clk),
+        .ram_en(bank_write[b] || bank_read[b]),
+        .ram_we(bank_write[b]),
+        .ram_addr(bank_write[b] ? bank_write_addr[b] : bank_read_addr[b]),
+        .ram_wdata(bank_wdata[b]),
+        .ram_rdata(bank_rdata[b])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+      inflight_bank_q <= '0;
+    end else begin
+      inflight_q <= read_issue;
+      for (int j = 0; j < N_READ; j++) begin
+        inflight_bank_q[j] <= read_pos[j][1:0];
+      end
+    end
+  end
+
+  // Output FIFO fill from returning reads or the bypass
+  always_comb begin
+    fill_lane = '0;
+    fill_data = '0;
+    if (inflight_q != '0) begin
+      for (int j = 0; j < N_READ; j++) begin
+        fill_lane[j] = inflight_q[j];
+        fill_data[j] = bank_rdata[inflight_bank_q[j]];
+      end
+    end else begin
+      for (int i = 0; i < N_WRITE; i++) begin
+        fill_lane[i] = bypass_lane[i];
+        fill_data[i] = queue_wdata[i];
+      end
+    end
+  end
+
+  assign fill_count = OUT_COUNT_W'($countones(fill_lane));
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < N_FILL; f++) begin
+      if (fill_lane[f]) begin
+        out_mem[out_add(out_write_q, OUT_COUNT_W'(f))] <= fill_data[f];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_write_q <= '0;
+      out_read_q  <= '0;
+      out_count_q <= '0;
+    end else begin
+      out_write_q <= out_add(out_write_q, fill_count);
+      out_read_q  <= out_add(out_read_q, OUT_COUNT_W'(pop_count));
+      out_count_q <= out_count_q + fill_count - OUT_COUNT_W'(pop_count);
+    end
+  end
+
+  // Output entries as AND-OR muxes, because OUT_DEPTH need not be a power of two
+  always_comb begin
+    for (int j = 0; j < N_READ; j++) begin
+      queue_valid[j] = out_count_q > OUT_COUNT_W'(j);
+      queue_rdata[j] = '0;
+      for (int e = 0; e < OUT_DEPTH; e++) begin
+        queue_rdata[j] |= out_mem[e] &
+            {WIDTH{out_add(out_read_q, OUT_COUNT_W'(j)) == OUT_PTR_W'(e)}};
+      end
+    end
+  end
+
+  // Queue pointers
+  assign read_step = bypass ? queue_publish : COUNT_W'($countones(read_issue));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      publish_ptr_q <= '0;
+      read_ptr_q <= '0;
+      head_ptr_q <= '0;
+      count_q <= '0;
+      unpublished_q <= '0;
+      unread_q <= '0;
+    end else begin
+      write_ptr_q <= ptr_add(write_base, push_count);
+      publish_ptr_q <= ptr_add(publish_ptr_q, queue_publish);
+      read_ptr_q <= ptr_add(read_ptr_q, read_step);
+      head_ptr_q <= ptr_add(head_ptr_q, pop_count);
+      count_q <= count_q - discard_count + push_count - pop_count;
+      unpublished_q <= unpublished_q - discard_count + push_count - queue_publish;
+      unread_q <= unread_q + queue_publish - read_step;
+    end
+  end
+
+  assign queue_count = count_q;
+  assign queue_write_ptr = write_base;
+  assign queue_head_ptr = head_ptr_q;
+
+endmodule

@@ -1,0 +1,23 @@
+// Simulation model of the 256-word by 34-bit one-port SRAM macro
+module fakeram7_256x34 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [33:0] wd_in,
+    output logic [33:0] rd_out
+);
+
+  edy_sim_sram #(
+      .BITS (34),
+      .WORDS(256)
+  ) u_sram (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
+
+endmodule

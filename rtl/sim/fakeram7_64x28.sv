@@ -1,0 +1,23 @@
+// Simulation model of the 64-word by 28-bit one-port SRAM macro
+module fakeram7_64x28 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 5:0] addr_in,
+    input  logic [27:0] wd_in,
+    output logic [27:0] rd_out
+);
+
+  edy_sim_sram #(
+      .BITS (28),
+      .WORDS(64)
+  ) u_sram (
+      .clk(clk),
+      .ce_in(ce_in),
+      .we_in(we_in),
+      .addr_in(addr_in),
+      .wd_in(wd_in),
+      .rd_out(rd_out)
+  );
+
+endmodule
