@@ -1,0 +1,168 @@
+Ordering queues
+===============
+
+The ordering queues (``edy_ord_queue``, one per ingress side) take the translated slots of one
+side and hold every TLP that has to wait: posted writes for the far egress or for the local
+registers, and non-posted requests for the tracker or for the local completer. The unit has no
+ready toward translation. Every queue is sized for the credits the bridge advertised, and credits
+go back to the controller only when a TLP leaves its queue or is dropped, so the controller can
+never overrun a queue.
+
+Each side has four queues.
+
+================================  ====================================  ========================
+Queue                             Holds                                 Consumer
+================================  ====================================  ========================
+Crossing posted FIFO              writes that hit a window (cut-through) far egress arbiter
+Local posted FIFO                 writes to BAR0 and BAR4 (whole TLPs)  register file
+Crossing non-posted queue         requests that hit a window            request tracker
+Local non-posted queue            BAR0 and BAR4 requests, rejects       local completion queue
+================================  ====================================  ========================
+
+Steering
+--------
+
+We split the unit in two stages. The steering stage (``edy_oq_steer``) looks at the slots as they
+come from translation, follows the one TLP that stays open across beats, and works out per slot
+what the queues must do: which rows to write, which row is the TLP's last, which header to push
+and which credits to give back for a dropped TLP. Its decisions are registered, and the queues
+act on them in the next cycle.
+
+The class comes from Fmt and Type: memory writes and messages are posted, Cpl and CplD are
+completions, and everything else is non-posted. The destination from translation then picks the
+queue.
+
+=================  ===========================  ===========================
+Destination        posted                       non-posted
+=================  ===========================  ===========================
+DEST_CROSS         crossing posted FIFO         crossing non-posted queue
+DEST_REG, SYNC     local posted FIFO            local non-posted queue
+DEST_REJECT        dropped                      local non-posted queue
+DEST_DROP          dropped                      dropped
+DEST_CPL           ignored (no credits)         ignored (no credits)
+=================  ===========================  ===========================
+
+A crossing write cuts through. Its header is pushed when it arrives and its rows as they arrive,
+so the egress can start it before its end. A local write and every non-posted request are pushed
+only at their end and only if they ended good. A bad one is dropped there and its credits go back
+at once. The local FIFO writes rows as they come and discards them again if the end is bad.
+
+AtomicOp operands are picked out of the first two rows of the request while it passes, so a
+request entry carries its payload in TLP byte order (at most 32 bytes).
+
+Posted FIFOs
+------------
+
+A posted FIFO (``edy_oq_post_fifo``) has a header queue of 64 entries and a row buffer of
+POST_ROWS = 384 rows, both built on ``edy_bank_queue``. The row buffer spreads row *r* over bank
+*r* mod 4. Up to four rows arrive per cycle (two slots of two rows each) and the writes always win
+their banks. The reader prefetches the rows that have been written, in order, into a six-row output
+FIFO and offers two rows per cycle. When the reader has caught up, a row written in a cycle goes
+straight to the output FIFO as well, so it never waits for a RAM read.
+
+The header leaves through a head register that holds it until its local-order stamp is met (see
+below). A header that finds the queue and the head register empty is loaded into the head
+register directly. A crossing write that arrives at the unit in cycle *t* is therefore offered to
+the egress, header and first row, in cycle *t* + 2.
+
+Each TLP's last row carries a flag, and a small end queue keeps, per TLP whose rows are all
+written, whether it ended bad and its data credits. ``row_tlp_done`` and ``row_tlp_bad`` show the
+head of that end queue, which is the TLP at the front of the row stream. A crossing TLP that ends
+bad still goes out whole, and the egress nullifies it.
+
+The posted sequence number of a crossing write is given as it leaves the head (the count of
+crossing writes the egress has taken, plus one). ``oq_seq_count`` counts crossing writes as they
+arrive at the unit, including those of the current cycle, so a completion that translation
+delivers behind a write in the same beat is stamped after it.
+
+Row count limit
+~~~~~~~~~~~~~~~
+
+A TLP never writes more rows than its header promises, ((addr mod 64) + 4 x length + 63) / 64,
+so the buffer bound of D/4 + 2H rows holds whatever the payload does. A row that reaches that
+count before the end of the TLP is held in a register rather than written, because only the end
+tells whether it is the last one. Rows past the count are dropped, and the end writes the held row
+with the last flag. A TLP that ends without a row in its last cycle (a truncated write) writes one
+filler row with the last flag, so the egress always sees an end of the row stream.
+
+Non-posted queues
+-----------------
+
+A non-posted queue (``edy_oq_np_queue``) holds 64 entries of ``np_req_t`` and its stamp in four RAM
+banks, with the same head register. The crossing queue counts completion-timeout ticks
+(``trk_oq_age_tick``) for every entry, saturating at AGE_EXPIRED, and the count leaves in the
+``age`` field. Entries leave in arrival order, so the head is always the oldest. A request that the
+crossing queue accepts raises ``oq_trk_inflight_inc`` for its window one cycle after its end.
+
+Local-order stamps
+------------------
+
+The unit counts the local writes it has enqueued and the ones the register file reports performed
+(``regs_oq_post_done``, counted one cycle late). Every crossing write, crossing request and local
+request records the enqueued count when it is queued, and its head register offers it only when
+the performed count has reached that stamp. Both counts are 32 bits wide and compared modulo
+2^32, and the counters add only their low byte within a cycle (``edy_oq_counter``). A request in slot 1 sees a local write that ends in slot 0 of the same
+beat. The register file must report every local write it takes, also the ones it discards, or the
+later requests wait forever.
+
+For example, a host writes a doorbell register and then reads a flag through a window. The write
+is local write number 12 and the read records 12, so the tracker gets the read only after the
+register file has performed the write.
+
+Credits
+-------
+
+Posted credits go back when the last row of a posted TLP leaves its FIFO, and non-posted credits
+when a request leaves its queue. Dropped TLPs give theirs back at their end. Data credits follow
+the header's length field (``data_credits``). The frees of a cycle are summed and held in an
+accumulator that hands out at most 3 headers and 1023 data credits per cycle, three cycles after
+the free. ``oq_ctl_init_done`` rises one cycle after reset.
+
+Far side down
+-------------
+
+While ``err_oq_far_down`` is high the crossing FIFO offers nothing to the egress and drops its
+head header and front rows every cycle, giving their credits back. Writes that are still arriving
+are dropped the same way. ``oq_err_flush_done`` rises when the crossing FIFO is empty, no crossing
+write is open and none is in the steering stage. Flushed writes take no sequence number, so
+``oq_seq_count`` drops by one for every flushed header and stays equal to what the egress will
+send. Requests in the crossing queue still go to the tracker, which aborts them.
+
+Primitives
+----------
+
+==================  ==========================================================================
+Module              Use
+==================  ==========================================================================
+``edy_ram_sp``      One-port RAM, read data in the cycle after a read access only
+``edy_bank_queue``  Queue in four one-port banks, several writes and reads per cycle
+``edy_fifo``        Flop FIFO, first-word fall-through
+==================  ==========================================================================
+
+``edy_ram_sp`` keeps arrays of up to 4,096 bits in flops. Larger ones are tiled in width and depth
+from the PDK's one-port macros. The wrapper picks the macro with the smallest total footprint,
+counting a 2 um halo and a fixed charge per macro, so a 96 x 512 bank uses two 256 x 256 macros and a
+16 x 474 bank two 64 x 256 macros. The simulation models in ``rtl/sim`` drive X on the read port
+after a write or an idle cycle, as the macros do not hold their output. Defining
+``EDY_RAM_BEHAVIOURAL`` turns every RAM into a plain array, for simulators or flows without the
+models.
+
+Verification
+------------
+
+The unit test in ``dv/unit/ord_queue`` drives random slots against a TLP-level Python model and
+checks every output: headers and sequence numbers, row contents, last flags and end state, request
+operands and ages, local-order stamps, window increments, ``oq_seq_count`` and the credit returns.
+The bound checkers check the queue bounds, credits never returned ahead of use, sequence numbers
+rising by one, offers held until taken and crossing headers offered regardless of non-posted state.
+
+========================  =======================================================================
+Test                      What it shows
+========================  =======================================================================
+random_mix                all destinations, bad ends, backpressure, every credit back
+slow_consumers            every queue filled to its credit limit
+dr8_unaligned_fill        60 writes of 272 bytes at offset 0x3C fill 360 rows, all come out intact
+local_order_stamps        local writes performed late hold back later requests and writes
+far_down_flush            flush empties the FIFO, credits return, numbering resumes
+cut_through_latency       header and first row offered two cycles after arrival
+========================  =======================================================================

@@ -1,0 +1,583 @@
+"""Unit tests of edy_ord_queue against the TLP-level model in oq_model."""
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from oq_fields import (
+    DEST_CROSS, LOCAL_POST, NP_REQ, NPD_ADV, NPH_ADV, PD_ADV, PH_ADV, POST_HDR, ROW_BITS,
+    TLP_HDR, XL_SLOT, pack, unpack, width,
+)
+from oq_model import (
+    TlpFactory, age_window, build_rows, expected_operand, has_data, row_matches,
+)
+
+SLOT_W = width(XL_SLOT)
+ROW_MASK = (1 << ROW_BITS) - 1
+
+MIX_ALL = {"XP": 6, "LP": 3, "PDROP": 1, "MSG": 1, "XN": 3, "LN": 3, "NDROP": 1, "CPL": 2}
+
+
+def value(handle):
+    return int(handle.value)
+
+
+def flags(handle):
+    """A flag vector with X or Z bits read as 0; the check only reads valid lanes."""
+    return int(str(handle.value).replace("x", "0").replace("X", "0").replace("z", "0")
+               .replace("Z", "0"), 2)
+
+
+def lanes(handle, count):
+    """Rows of a row bus, with lanes that hold X or Z read as None."""
+    text = str(handle.value)
+    out = []
+    for j in range(count):
+        bits = text[len(text) - ROW_BITS * (j + 1):len(text) - ROW_BITS * j]
+        out.append(int(bits, 2) if set(bits) <= {"0", "1"} else None)
+    return out
+
+
+class Bench:
+    """Drives translated slots, plays the four consumers and checks every output."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.factory = TlpFactory(self.rng)
+        self.cycle = 0
+        self.errors = []
+
+        # Stimulus
+        self.mix = MIX_ALL
+        self.p_bad = 0.05
+        self.p_idle = 0.15
+        self.p_slot1 = 0.5
+        self.generate = True
+        self.source = deque()
+        self.open = None
+        self.sent = 0
+
+        # Consumers
+        self.p_tx_ready = 0.7
+        self.p_tx_pop = 0.7
+        self.p_regs_ready = 0.6
+        self.p_np_ready = 0.6
+        self.done_delay = (1, 20)
+        self.done_due = deque()
+        self.p_tick = 0.05
+        self.far_down = 0
+
+        # Credits per class: consumed by starts, returned by the bridge
+        self.consumed = {"ph": 0, "pd": 0, "nph": 0, "npd": 0}
+        self.returned = {"ph": 0, "pd": 0, "nph": 0, "npd": 0}
+
+        # Expected queue contents
+        self.xp_hdr = deque()
+        self.xp_rows = deque()
+        self.lp_hdr = deque()
+        self.lp_rows = deque()
+        self.xn = deque()
+        self.ln = deque()
+        self.local_enqueued = 0
+        self.done_given = 0
+        self.xp_started = 0
+        self.xp_taken = 0
+        self.xp_flushed = 0
+        self.ticks = 0
+        self.taken = {"XP": 0, "LP": 0, "XN": 0, "LN": 0}
+        self.enqueued_xn = []
+        self.accepted_xn = []
+
+    def fail(self, text):
+        if len(self.errors) < 20:
+            self.dut._log.error("cycle %d: %s", self.cycle, text)
+        self.errors.append(text)
+
+    # Stimulus side
+
+    def credits_free(self, tlp):
+        cls = tlp.cls
+        if cls == "P":
+            return (self.consumed["ph"] - self.returned["ph"] < PH_ADV and
+                    self.consumed["pd"] - self.returned["pd"] + tlp.data_credits <= PD_ADV)
+        if cls == "NP":
+            return (self.consumed["nph"] - self.returned["nph"] < NPH_ADV and
+                    self.consumed["npd"] - self.returned["npd"] + tlp.data_credits <= NPD_ADV)
+        return True
+
+    def consume(self, tlp):
+        if tlp.cls == "P":
+            self.consumed["ph"] += 1
+            self.consumed["pd"] += tlp.data_credits
+        elif tlp.cls == "NP":
+            self.consumed["nph"] += 1
+            self.consumed["npd"] += tlp.data_credits
+
+    def make_tlp(self):
+        tlp = self.factory.random(self.mix)
+        self.prepare(tlp)
+        return tlp
+
+    def prepare(self, tlp):
+        """Fix the rows the parser will deliver, and whether the TLP ends bad."""
+        rng = self.rng
+        tlp.eop_bad = int(rng.random() < self.p_bad)
+        rows = tlp.expected_rows
+        if tlp.eop_bad and has_data(tlp.hdr["fmt"]):
+            rows = rng.randrange(rows) if rng.random() < 0.6 else rows + rng.randint(1, 3)
+        build_rows(tlp, rng, rows)
+
+    def next_start(self):
+        if not self.source and self.generate:
+            self.source.append(self.make_tlp())
+        if self.source and self.credits_free(self.source[0]):
+            return self.source.popleft()
+        return None
+
+    def start(self, tlp):
+        self.consume(tlp)
+        self.sent += 1
+        tlp.delivered = 0
+        target = tlp.target
+        if target == "XP":
+            tlp.stamp = self.local_enqueued
+            self.xp_started += 1
+            self.xp_hdr.append(tlp)
+            self.xp_rows.append([tlp, 0])
+        return tlp
+
+    def deliver(self, tlp, slot, new):
+        """Rows of this TLP for one slot, and its end when all are out."""
+        remaining = len(tlp.rows) - tlp.delivered
+        count = min(remaining, self.rng.choice([1, 2, 2]) if remaining else 0)
+        rows = tlp.rows[tlp.delivered:tlp.delivered + count]
+        tlp.delivered += count
+        eop = tlp.delivered == len(tlp.rows)
+        if not new and count == 0 and not eop:
+            return None, False
+        fields = {
+            "hdr_valid": int(new),
+            "info": {"hdr": tlp.hdr, "kind": tlp.kind},
+            "dest": tlp.dest, "rej_status": tlp.rej_status, "win": tlp.win,
+            "lut_hit": tlp.lut_hit,
+            "row_valid": (1 << count) - 1,
+            "row": sum((r & ROW_MASK) << (ROW_BITS * i) for i, r in enumerate(rows)),
+            "eop": int(eop), "eop_bad": tlp.eop_bad if eop else 0,
+        }
+        if eop:
+            self.finish(tlp, slot)
+        return fields, eop
+
+    def finish(self, tlp, slot):
+        """Model what the queues do at the TLP's end."""
+        target = tlp.target
+        good = not tlp.eop_bad
+        if target == "LP" and good:
+            self.lp_hdr.append(tlp)
+            self.lp_rows.append([tlp, 0])
+            self.local_enqueued += 1
+        elif target in ("XN", "LN") and good:
+            tlp.stamp = self.local_enqueued
+            tlp.enq_ticks = None
+            (self.xn if target == "XN" else self.ln).append(tlp)
+            if target == "XN":
+                self.enqueued_xn.append((slot, tlp))
+
+    def slots_for_cycle(self):
+        slots = [None, None]
+        self.enqueued_xn = []
+        if self.far_down and self.open is None:
+            return slots
+        if self.rng.random() < self.p_idle:
+            return slots
+        slot0_ends = True
+        if self.open is not None:
+            fields, eop = self.deliver(self.open, 0, False)
+            slots[0] = fields
+            if eop:
+                self.open = None
+            else:
+                slot0_ends = False
+        else:
+            tlp = self.next_start()
+            if tlp is not None:
+                self.start(tlp)
+                fields, eop = self.deliver(tlp, 0, True)
+                slots[0] = fields
+                if not eop:
+                    self.open = tlp
+                    slot0_ends = False
+        if slot0_ends and not self.far_down and self.rng.random() < self.p_slot1:
+            tlp = self.next_start()
+            if tlp is not None:
+                self.start(tlp)
+                fields, eop = self.deliver(tlp, 1, True)
+                slots[1] = fields
+                if not eop:
+                    self.open = tlp
+        return slots
+
+    # Consumer side
+
+    def check_xp_header(self, word):
+        got = unpack(POST_HDR, word)
+        if not self.xp_hdr:
+            self.fail("crossing header with none expected")
+            return
+        tlp = self.xp_hdr.popleft()
+        if pack(TLP_HDR, got["hdr"]) != pack(TLP_HDR, tlp.hdr):
+            self.fail(f"crossing header of TLP {tlp.index} differs")
+        if got["win"] != tlp.win:
+            self.fail(f"crossing window {got['win']} != {tlp.win}")
+        if got["seq"] != self.xp_taken + 1:
+            self.fail(f"crossing sequence {got['seq']} != {self.xp_taken + 1}")
+        if self.done_before < tlp.stamp:
+            self.fail(f"crossing write {tlp.index} left before {tlp.stamp} local writes were done")
+        self.xp_taken += 1
+        self.taken["XP"] += 1
+
+    def check_rows(self, rows_expected, name, valid, data, last, pops, done=None, bad=None):
+        for j in range(2):
+            if not (pops >> j) & 1:
+                break
+            if not (valid >> j) & 1:
+                self.fail(f"{name} row {j} popped while not valid")
+                return
+            if not rows_expected:
+                self.fail(f"{name} row with none expected")
+                return
+            entry = rows_expected[0]
+            tlp, index = entry
+            stored = tlp.stored_rows
+            row = data[j]
+            if row is None:
+                self.fail(f"{name} row {j} holds X or Z")
+                return
+            is_last = (last >> j) & 1
+            if index < min(len(tlp.rows), tlp.expected_rows) and not tlp.eop_bad:
+                if not row_matches(tlp, index, row):
+                    self.fail(f"{name} row {index} of TLP {tlp.index} differs")
+            elif index < min(len(tlp.rows), tlp.expected_rows):
+                if not row_matches(tlp, index, row):
+                    self.fail(f"{name} row {index} of bad TLP {tlp.index} differs")
+            if is_last != int(index == stored - 1):
+                self.fail(f"{name} TLP {tlp.index} row {index}/{stored} last flag {is_last}")
+            if j == 0 and done is not None and is_last:
+                if not done:
+                    self.fail(f"{name} TLP {tlp.index} last row without done")
+                if bad != tlp.eop_bad:
+                    self.fail(f"{name} TLP {tlp.index} bad flag {bad} != {tlp.eop_bad}")
+            entry[1] += 1
+            if entry[1] == stored:
+                rows_expected.popleft()
+
+    def check_np(self, word, queue, name):
+        got = unpack(NP_REQ, word)
+        if not queue:
+            self.fail(f"{name} request with none expected")
+            return
+        tlp = queue.popleft()
+        if pack(TLP_HDR, got["hdr"]) != pack(TLP_HDR, tlp.hdr):
+            self.fail(f"{name} header of TLP {tlp.index} differs")
+        for key, want in (("kind", tlp.kind), ("dest", tlp.dest), ("win", tlp.win),
+                          ("lut_hit", tlp.lut_hit), ("rej_status", tlp.rej_status)):
+            if got[key] != want:
+                self.fail(f"{name} TLP {tlp.index} {key} {got[key]} != {want}")
+        operand = expected_operand(tlp)
+        got_bytes = got["operand"].to_bytes(32, "little")[:len(operand)]
+        if got_bytes != operand:
+            self.fail(f"{name} TLP {tlp.index} operand {got_bytes.hex()} != {operand.hex()}")
+        if self.done_before < tlp.stamp:
+            self.fail(f"{name} TLP {tlp.index} left before {tlp.stamp} local writes were done")
+        if name == "crossing np":
+            low, high = age_window(self.ticks_before - tlp.enq_ticks)
+            if not low <= got["age"] <= high:
+                self.fail(f"{name} TLP {tlp.index} age {got['age']} outside {low}..{high}")
+
+    # One clock cycle
+
+    async def step(self):
+        dut = self.dut
+        rng = self.rng
+        await FallingEdge(dut.clk)
+        self.cycle += 1
+        self.done_before = self.done_given
+        self.ticks_before = self.ticks
+
+        # Consumers decide on registered outputs
+        tx_valid = value(dut.oq_tx_row_valid) if not self.far_down else 0
+        tx_pop = 0
+        if tx_valid & 1 and rng.random() < self.p_tx_pop:
+            tx_pop = 1
+            if tx_valid & 2 and rng.random() < 0.7:
+                tx_pop = 3
+        regs_valid = value(dut.oq_regs_row_valid)
+        regs_pop = 0
+        if regs_valid & 1 and rng.random() < self.p_regs_ready:
+            regs_pop = 1 if not (regs_valid & 2) or rng.random() < 0.5 else 3
+        tx_ready = int(rng.random() < self.p_tx_ready)
+        regs_ready = int(rng.random() < self.p_regs_ready)
+        trk_ready = int(rng.random() < self.p_np_ready)
+        lcq_ready = int(rng.random() < self.p_np_ready)
+        done = 0
+        if self.done_due and self.done_due[0] <= self.cycle:
+            self.done_due.popleft()
+            done = 1
+        tick = int(rng.random() < self.p_tick)
+
+        slots = self.slots_for_cycle()
+        word = 0
+        for s in (1, 0):
+            word = (word << SLOT_W) | (pack(XL_SLOT, slots[s]) if slots[s] else 0)
+        dut.xl_oq_slot.value = word
+        dut.tx_oq_post_ready.value = tx_ready
+        dut.tx_oq_row_pop.value = tx_pop
+        dut.regs_oq_post_ready.value = regs_ready
+        dut.regs_oq_row_pop.value = regs_pop
+        dut.regs_oq_post_done.value = done
+        dut.trk_oq_np_ready.value = trk_ready
+        dut.lcq_oq_np_ready.value = lcq_ready
+        dut.trk_oq_age_tick.value = tick
+        dut.err_oq_far_down.value = self.far_down
+
+        await ReadOnly()
+
+        # Handshakes at the coming edge
+        if value(dut.oq_tx_post_valid) and tx_ready:
+            self.check_xp_header(value(dut.oq_tx_post_hdr))
+        if tx_pop:
+            self.check_rows(self.xp_rows, "crossing", tx_valid, lanes(dut.oq_tx_row, 2),
+                            flags(dut.oq_tx_row_last), tx_pop,
+                            value(dut.oq_tx_row_tlp_done), value(dut.oq_tx_row_tlp_bad))
+        if value(dut.oq_regs_post_valid) and regs_ready:
+            got = unpack(LOCAL_POST, value(dut.oq_regs_post))
+            if not self.lp_hdr:
+                self.fail("local header with none expected")
+            else:
+                tlp = self.lp_hdr.popleft()
+                if pack(TLP_HDR, got["hdr"]) != pack(TLP_HDR, tlp.hdr) or got["dest"] != tlp.dest:
+                    self.fail(f"local header of TLP {tlp.index} differs")
+                lo, hi = self.done_delay
+                due = max(self.cycle + rng.randint(lo, hi), self.done_due[-1] + 1 if self.done_due else 0)
+                self.done_due.append(due)
+                self.taken["LP"] += 1
+        if regs_pop:
+            self.check_rows(self.lp_rows, "local", regs_valid, lanes(dut.oq_regs_row, 2),
+                            flags(dut.oq_regs_row_last), regs_pop)
+        if value(dut.oq_trk_np_valid) and trk_ready:
+            self.check_np(value(dut.oq_trk_np), self.xn, "crossing np")
+            self.taken["XN"] += 1
+        if value(dut.oq_lcq_np_valid) and lcq_ready:
+            self.check_np(value(dut.oq_lcq_np), self.ln, "local np")
+            self.taken["LN"] += 1
+
+        # Window counts of requests accepted in the cycle before
+        inc = value(dut.oq_trk_inflight_inc)
+        win = value(dut.oq_trk_inflight_win) if inc else 0
+        want = 0
+        for slot, tlp in self.accepted_xn:
+            tlp.enq_ticks = self.ticks + tick
+            if not tlp.lut_hit:
+                want |= 1 << slot
+                if (win >> (3 * slot)) & 7 != tlp.win:
+                    self.fail(f"in-flight window of TLP {tlp.index} differs")
+        if inc != want:
+            self.fail(f"in-flight increments {inc:02b} != {want:02b}")
+        self.accepted_xn = self.enqueued_xn
+
+        # Sequence count, including this cycle's crossing starts
+        if not self.far_down and value(dut.oq_seq_count) != self.xp_started - self.xp_flushed:
+            self.fail(f"sequence count {value(dut.oq_seq_count)} != {self.xp_started - self.xp_flushed}")
+
+        # Credits never run ahead of what was received
+        for key, port in (("ph", dut.oq_ctl_ph_return), ("pd", dut.oq_ctl_pd_return),
+                          ("nph", dut.oq_ctl_nph_return), ("npd", dut.oq_ctl_npd_return)):
+            self.returned[key] += value(port)
+            if self.returned[key] > self.consumed[key]:
+                self.fail(f"{key} credits returned {self.returned[key]} > received {self.consumed[key]}")
+
+        self.done_given += done
+        self.ticks += tick
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def drain(self, limit=4000):
+        """Stop new traffic and run until every queue is empty and every credit is back."""
+        self.generate = False
+        for _ in range(limit):
+            await self.step()
+            if (self.open is None and not self.source and not self.xp_hdr and not self.xp_rows
+                    and not self.lp_hdr and not self.lp_rows and not self.xn and not self.ln
+                    and not self.done_due and self.returned == self.consumed):
+                return
+        self.fail("queues did not drain: "
+                  f"xp {len(self.xp_hdr)}/{len(self.xp_rows)} lp {len(self.lp_hdr)}/{len(self.lp_rows)} "
+                  f"xn {len(self.xn)} ln {len(self.ln)} credits {self.returned} of {self.consumed}")
+
+
+async def reset(dut):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    dut.rst_n.value = 0
+    dut.xl_oq_slot.value = 0
+    for name in ("tx_oq_post_ready", "tx_oq_row_pop", "regs_oq_post_ready", "regs_oq_row_pop",
+                 "regs_oq_post_done", "trk_oq_np_ready", "lcq_oq_np_ready", "trk_oq_age_tick",
+                 "err_oq_far_down"):
+        getattr(dut, name).value = 0
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for _ in range(3):
+        await RisingEdge(dut.clk)
+    assert dut.oq_ctl_init_done.value == 1, "init_done did not rise after reset"
+
+
+def seed_of(name):
+    return int(os.environ.get("OQ_SEED", "1")) * 1000 + sum(map(ord, name))
+
+
+def finish(bench):
+    assert not bench.errors, f"{len(bench.errors)} errors, first: {bench.errors[0]}"
+
+
+# Fixed parser latency and no ready: every case below must keep up with the stream
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random destinations, cut-through rows with backpressure, exact credit returns."""
+    await reset(dut)
+    bench = Bench(dut, seed_of("mix"))
+    await bench.run(6000)
+    await bench.drain()
+    dut._log.info("sent %d TLPs, taken %s", bench.sent, bench.taken)
+    assert bench.taken["XP"] > 50 and bench.taken["LN"] > 20, "mix did not exercise the queues"
+    finish(bench)
+
+
+@cocotb.test()
+async def test_slow_consumers(dut):
+    """Consumers that stall often, so every queue fills to its credit limit."""
+    await reset(dut)
+    bench = Bench(dut, seed_of("slow"))
+    bench.p_tx_ready = bench.p_tx_pop = 0.15
+    bench.p_regs_ready = 0.15
+    bench.p_np_ready = 0.1
+    bench.p_idle = 0.0
+    bench.p_slot1 = 0.9
+    await bench.run(5000)
+    await bench.drain(8000)
+    finish(bench)
+
+
+@cocotb.test()
+async def test_dr8_unaligned_fill(dut):
+    """60 writes of 272 bytes at offset 0x3C fill within credits and all come out intact."""
+    await reset(dut)
+    bench = Bench(dut, seed_of("dr8"))
+    bench.generate = False
+    bench.p_bad = 0.0
+    bench.p_idle = 0.0
+    bench.p_tx_ready = bench.p_tx_pop = 0.0
+    for _ in range(60):
+        tlp = bench.factory.posted(DEST_CROSS, length_dw=68, offset=0x3C)
+        bench.factory.count += 1
+        tlp.index = bench.factory.count
+        bench.prepare(tlp)
+        bench.source.append(tlp)
+    for _ in range(400):
+        await bench.step()
+        if not bench.source and bench.open is None:
+            break
+    assert not bench.source, "the 60 writes did not fit in the advertised credits"
+    for _ in range(20):
+        await bench.step()
+    rows = value(dut.u_cross_post.u_row_queue.count_q)
+    dut._log.info("crossing buffer holds %d rows", rows)
+    assert rows == 360, f"expected 360 rows buffered, found {rows}"
+    bench.p_tx_ready = bench.p_tx_pop = 1.0
+    await bench.drain()
+    assert bench.taken["XP"] == 60
+    finish(bench)
+
+
+@cocotb.test()
+async def test_local_order_stamps(dut):
+    """Local writes performed late hold back later crossing and local requests."""
+    await reset(dut)
+    bench = Bench(dut, seed_of("stamps"))
+    bench.mix = {"LP": 3, "LN": 3, "XN": 2, "XP": 2}
+    bench.done_delay = (40, 120)
+    bench.p_np_ready = 0.9
+    bench.p_tx_ready = 0.9
+    await bench.run(4000)
+    await bench.drain(8000)
+    finish(bench)
+
+
+@cocotb.test()
+async def test_far_down_flush(dut):
+    """Far side down: the crossing FIFO empties, its credits return, numbering resumes."""
+    await reset(dut)
+    bench = Bench(dut, seed_of("flush"))
+    bench.mix = {"XP": 5, "LP": 1, "XN": 1}
+    bench.p_bad = 0.0
+    await bench.run(300)
+    bench.p_tx_ready = bench.p_tx_pop = 0.0
+    await bench.run(300)
+    bench.generate = False
+    bench.source.clear()
+    bench.far_down = 1
+    for _ in range(600):
+        await bench.step()
+        if bench.open is None and value(dut.oq_err_flush_done):
+            break
+    assert value(dut.oq_err_flush_done), "flush did not finish"
+    # The model forgets every crossing write the far egress never took
+    bench.xp_flushed += len(bench.xp_hdr)
+    bench.xp_hdr.clear()
+    bench.xp_rows.clear()
+    assert value(dut.oq_seq_count) == bench.xp_started - bench.xp_flushed
+    bench.far_down = 0
+    bench.p_tx_ready = bench.p_tx_pop = 0.8
+    bench.generate = True
+    await bench.run(1500)
+    await bench.drain()
+    finish(bench)
+
+
+@cocotb.test()
+async def test_cut_through_latency(dut):
+    """A crossing write into empty queues is offered two cycles after it arrives, rows with it."""
+    await reset(dut)
+    bench = Bench(dut, seed_of("latency"))
+    bench.generate = False
+    bench.p_bad = 0.0
+    bench.p_idle = 0.0
+    bench.p_tx_ready = bench.p_tx_pop = 0.0
+    for length in (1, 16, 128):
+        tlp = bench.factory.posted(DEST_CROSS, length_dw=length, offset=0)
+        bench.factory.count += 1
+        tlp.index = bench.factory.count
+        bench.prepare(tlp)
+        bench.source.append(tlp)
+        start = bench.cycle + 1
+        seen = None
+        for _ in range(10):
+            await bench.step()
+            if seen is None and value(dut.oq_tx_post_valid) and value(dut.oq_tx_row_valid) & 1:
+                seen = bench.cycle
+        assert seen is not None, "crossing write never offered"
+        dut._log.info("length %d: header and first row offered %d cycles after arrival",
+                      length, seen - start)
+        assert seen - start <= 2, f"cut-through took {seen - start} cycles"
+        bench.p_tx_ready = bench.p_tx_pop = 1.0
+        await bench.drain()
+        bench.p_tx_ready = bench.p_tx_pop = 0.0
+    finish(bench)

@@ -1,0 +1,254 @@
+// Assertions of the ordering queues of one ingress side
+// verilator lint_off SYNCASYNCNET
+// verilator lint_off UNUSEDSIGNAL
+module edy_ord_queue_chk
+  import edy_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input xl_slot_t  [    N_SLOT-1:0] xl_oq_slot,
+    input logic                       tx_oq_post_ready,
+    input logic      [           1:0] tx_oq_row_pop,
+    input logic      [           1:0] regs_oq_row_pop,
+    input logic                       trk_oq_np_ready,
+    input logic                       lcq_oq_np_ready,
+    input logic                       err_oq_far_down,
+    input logic                       oq_tx_post_valid,
+    input post_hdr_t                  oq_tx_post_hdr,
+    input logic      [           1:0] oq_tx_row_valid,
+    input logic      [           1:0] oq_regs_row_valid,
+    input logic                       oq_trk_np_valid,
+    input np_req_t                    oq_trk_np,
+    input logic                       oq_lcq_np_valid,
+    input np_req_t                    oq_lcq_np,
+    input seq_t                       oq_seq_count,
+    input logic                       oq_ctl_init_done,
+    input logic      [ HDR_RET_W-1:0] oq_ctl_ph_return,
+    input logic      [DATA_RET_W-1:0] oq_ctl_pd_return,
+    input logic      [ HDR_RET_W-1:0] oq_ctl_nph_return,
+    input logic      [DATA_RET_W-1:0] oq_ctl_npd_return,
+    input logic                       oq_err_flush_done,
+    input logic                       cross_head_valid,
+    input logic                       cross_head_ok,
+    input logic                       cross_empty
+);
+
+  logic     [31:0] ph_received_q;
+  logic     [31:0] pd_received_q;
+  logic     [31:0] nph_received_q;
+  logic     [31:0] npd_received_q;
+  logic     [31:0] ph_returned_q;
+  logic     [31:0] pd_returned_q;
+  logic     [31:0] nph_returned_q;
+  logic     [31:0] npd_returned_q;
+  logic     [31:0] ph_received;
+  logic     [31:0] pd_received;
+  logic     [31:0] nph_received;
+  logic     [31:0] npd_received;
+  seq_t            last_seq_q;
+  logic            post_wait_q;
+  tlp_hdr_t        post_hdr_q;
+  logic            trk_wait_q;
+  tlp_hdr_t        trk_hdr_q;
+  logic            lcq_wait_q;
+  tlp_hdr_t        lcq_hdr_q;
+  seq_t            seq_count_q;
+  logic            init_done_seen_q;
+
+  // Credits the controller consumed, by header class
+  always_comb begin
+    ph_received  = ph_received_q;
+    pd_received  = pd_received_q;
+    nph_received = nph_received_q;
+    npd_received = npd_received_q;
+    for (int s = 0; s < N_SLOT; s++) begin
+      tlp_hdr_t hdr;
+      logic     data;
+      logic     posted;
+      logic     cpl;
+      hdr = xl_oq_slot[s].info.hdr;
+      data = hdr.fmt[1] && !hdr.fmt[2];
+      posted = (hdr.typ == TYPE_MEM && data) || (hdr.typ[4:3] == 2'b10);
+      cpl = (hdr.typ == TYPE_CPL) || (hdr.typ == TYPE_CPL_LOCK);
+      if (xl_oq_slot[s].hdr_valid && posted) begin
+        ph_received += 32'd1;
+        pd_received += data ? 32'(data_credits(length_dw(hdr.length))) : 32'd0;
+      end else if (xl_oq_slot[s].hdr_valid && !cpl) begin
+        nph_received += 32'd1;
+        npd_received += data ? 32'(data_credits(length_dw(hdr.length))) : 32'd0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ph_received_q  <= '0;
+      pd_received_q  <= '0;
+      nph_received_q <= '0;
+      npd_received_q <= '0;
+      ph_returned_q  <= '0;
+      pd_returned_q  <= '0;
+      nph_returned_q <= '0;
+      npd_returned_q <= '0;
+    end else begin
+      ph_received_q  <= ph_received;
+      pd_received_q  <= pd_received;
+      nph_received_q <= nph_received;
+      npd_received_q <= npd_received;
+      ph_returned_q  <= ph_returned_q + 32'(oq_ctl_ph_return);
+      pd_returned_q  <= pd_returned_q + 32'(oq_ctl_pd_return);
+      nph_returned_q <= nph_returned_q + 32'(oq_ctl_nph_return);
+      npd_returned_q <= npd_returned_q + 32'(oq_ctl_npd_return);
+    end
+  end
+
+  // Credits never return before they were used
+  a_ph_not_over :
+  assert property (@(posedge clk) disable iff (!rst_n) ph_returned_q <= ph_received_q);
+  a_pd_not_over :
+  assert property (@(posedge clk) disable iff (!rst_n) pd_returned_q <= pd_received_q);
+  a_nph_not_over :
+  assert property (@(posedge clk) disable iff (!rst_n) nph_returned_q <= nph_received_q);
+  a_npd_not_over :
+  assert property (@(posedge clk) disable iff (!rst_n) npd_returned_q <= npd_received_q);
+
+  // The controller stays within the advertised credits
+  a_ph_in_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) ph_received - ph_returned_q <= 32'(PH_ADV));
+  a_pd_in_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) pd_received - pd_returned_q <= 32'(PD_ADV));
+  a_nph_in_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nph_received - nph_returned_q <= 32'(NPH_ADV));
+  a_npd_in_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    npd_received - npd_returned_q <= 32'(NPD_ADV));
+
+  // Slot protocol of the translation stage
+  for (genvar s = 0; s < N_SLOT; s++) begin : g_slot
+    a_rows_packed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      xl_oq_slot[s].row_valid[1] |-> xl_oq_slot[s].row_valid[0]);
+  end
+  a_slot1_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (xl_oq_slot[1].row_valid != '0 || xl_oq_slot[1].eop) |-> xl_oq_slot[1].hdr_valid);
+
+  // Row streams
+  a_tx_rows_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) oq_tx_row_valid[1] |-> oq_tx_row_valid[0]);
+  a_tx_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (tx_oq_row_pop & ~oq_tx_row_valid) == '0);
+  a_tx_pop_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_oq_row_pop[1] |-> tx_oq_row_pop[0]);
+  a_regs_rows_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    oq_regs_row_valid[1] |-> oq_regs_row_valid[0]);
+  a_regs_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (regs_oq_row_pop & ~oq_regs_row_valid) == '0);
+  a_rows_stop_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) err_oq_far_down |-> oq_tx_row_valid == '0);
+
+  // Sequence numbers rise by one per crossing write taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_seq_q <= '0;
+    end else if (oq_tx_post_valid && tx_oq_post_ready) begin
+      last_seq_q <= oq_tx_post_hdr.seq;
+    end
+  end
+
+  a_seq_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    oq_tx_post_valid && tx_oq_post_ready |-> oq_tx_post_hdr.seq == last_seq_q + 1'b1);
+
+  // Posted traffic never waits on non-posted state
+  a_posted_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cross_head_valid && cross_head_ok && !err_oq_far_down |-> oq_tx_post_valid);
+
+  // Offers hold until taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      post_wait_q <= 1'b0;
+      trk_wait_q  <= 1'b0;
+      lcq_wait_q  <= 1'b0;
+    end else begin
+      post_wait_q <= oq_tx_post_valid && !tx_oq_post_ready && !err_oq_far_down;
+      trk_wait_q  <= oq_trk_np_valid && !trk_oq_np_ready;
+      lcq_wait_q  <= oq_lcq_np_valid && !lcq_oq_np_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    post_hdr_q <= oq_tx_post_hdr.hdr;
+    trk_hdr_q  <= oq_trk_np.hdr;
+    lcq_hdr_q  <= oq_lcq_np.hdr;
+  end
+
+  a_post_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    post_wait_q && !err_oq_far_down |-> oq_tx_post_valid && oq_tx_post_hdr.hdr == post_hdr_q);
+  a_trk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_wait_q |-> oq_trk_np_valid && oq_trk_np.hdr == trk_hdr_q);
+  a_lcq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lcq_wait_q |-> oq_lcq_np_valid && oq_lcq_np.hdr == lcq_hdr_q);
+  a_age_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) oq_trk_np.age <= AGE_EXPIRED);
+
+  // Counts and status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_count_q <= '0;
+      init_done_seen_q <= 1'b0;
+    end else begin
+      seq_count_q <= oq_seq_count;
+      init_done_seen_q <= init_done_seen_q || oq_ctl_init_done;
+    end
+  end
+
+  a_seq_count_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !err_oq_far_down |-> oq_seq_count - seq_count_q <= seq_t'(N_SLOT));
+  a_init_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done_seen_q |-> oq_ctl_init_done);
+  a_flush_done_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    oq_err_flush_done |-> err_oq_far_down || cross_empty);
+
+endmodule
+
+bind edy_ord_queue edy_ord_queue_chk u_edy_ord_queue_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .xl_oq_slot(xl_oq_slot),
+    .tx_oq_post_ready(tx_oq_post_ready),
+    .tx_oq_row_pop(tx_oq_row_pop),
+    .regs_oq_row_pop(regs_oq_row_pop),
+    .trk_oq_np_ready(trk_oq_np_ready),
+    .lcq_oq_np_ready(lcq_oq_np_ready),
+    .err_oq_far_down(err_oq_far_down),
+    .oq_tx_post_valid(oq_tx_post_valid),
+    .oq_tx_post_hdr(oq_tx_post_hdr),
+    .oq_tx_row_valid(oq_tx_row_valid),
+    .oq_regs_row_valid(oq_regs_row_valid),
+    .oq_trk_np_valid(oq_trk_np_valid),
+    .oq_trk_np(oq_trk_np),
+    .oq_lcq_np_valid(oq_lcq_np_valid),
+    .oq_lcq_np(oq_lcq_np),
+    .oq_seq_count(oq_seq_count),
+    .oq_ctl_init_done(oq_ctl_init_done),
+    .oq_ctl_ph_return(oq_ctl_ph_return),
+    .oq_ctl_pd_return(oq_ctl_pd_return),
+    .oq_ctl_nph_return(oq_ctl_nph_return),
+    .oq_ctl_npd_return(oq_ctl_npd_return),
+    .oq_err_flush_done(oq_err_flush_done),
+    .cross_head_valid(u_cross_post.head_valid_q),
+    .cross_head_ok(u_cross_post.head_ok_q),
+    .cross_empty(u_cross_post.fifo_empty)
+);
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on SYNCASYNCNET

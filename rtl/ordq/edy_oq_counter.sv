@@ -1,0 +1,81 @@
+// Sequence counter that moves by at most two per cycle. Only the low byte is
+// added within the cycle; the upper part keeps its neighbours +1 and -1 in
+// registers and takes one of them on a carry or borrow, so no 32-bit carry
+// chain lies between the step inputs and the count or its look-ahead outputs.
+module edy_oq_counter
+  import edy_pkg::*;
+#(
+    parameter int unsigned LOW_W = 8
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic [1:0] count_up,
+    input  logic       count_down,
+    output seq_t       count_value,
+    output seq_t       count_plus_one,
+    output seq_t       count_plus_two
+);
+
+  localparam int unsigned HIGH_W = SEQ_W - LOW_W;
+
+  logic [ LOW_W-1:0] low_q;
+  logic [HIGH_W-1:0] high_q;
+  logic [HIGH_W-1:0] high_up_q;
+  logic [HIGH_W-1:0] high_down_q;
+  logic [ LOW_W-1:0] low_next;
+  logic              low_top;
+  logic              low_near_top;
+  logic              low_bottom;
+  logic              step_up_one;
+  logic              step_up_two;
+  logic              step_down;
+  logic              carry;
+  logic              borrow;
+  logic [   LOW_W:0] low_one;
+  logic [   LOW_W:0] low_two;
+
+  // Low byte and its wrap, decided from flags of the register so that the
+  // step inputs pass only a few gates
+  assign low_top = (low_q == '1);
+  assign low_near_top = (low_q >= LOW_W'((1 << LOW_W) - 2));
+  assign low_bottom = (low_q == '0);
+  assign step_up_one = (count_up == 2'd1 && !count_down) || (count_up == 2'd2 && count_down);
+  assign step_up_two = (count_up == 2'd2) && !count_down;
+  assign step_down = (count_up == 2'd0) && count_down;
+  assign carry = (step_up_one && low_top) || (step_up_two && low_near_top);
+  assign borrow = step_down && low_bottom;
+  assign low_next = low_q + LOW_W'(count_up) - LOW_W'(count_down);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_q <= '0;
+    end else begin
+      low_q <= low_next;
+    end
+  end
+
+  // Upper part and its neighbours, kept exact by adders between registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      high_q <= '0;
+      high_up_q <= HIGH_W'(1);
+      high_down_q <= '1;
+    end else if (carry) begin
+      high_q <= high_up_q;
+      high_up_q <= high_up_q + 1'b1;
+      high_down_q <= high_q;
+    end else if (borrow) begin
+      high_q <= high_down_q;
+      high_up_q <= high_q;
+      high_down_q <= high_down_q - 1'b1;
+    end
+  end
+
+  // Count and its look-ahead values
+  assign low_one = {1'b0, low_q} + 1'b1;
+  assign low_two = {1'b0, low_q} + (LOW_W + 1)'(2);
+  assign count_value = {high_q, low_q};
+  assign count_plus_one = {low_one[LOW_W] ? high_up_q : high_q, low_one[LOW_W-1:0]};
+  assign count_plus_two = {low_two[LOW_W] ? high_up_q : high_q, low_two[LOW_W-1:0]};
+
+endmodule

@@ -1,0 +1,164 @@
+// Non-posted queue of one ingress. Requests wait in arrival order in four RAM
+// banks and leave through a head register once their local-order stamp is
+// met. Every entry counts completion-timeout ticks from arrival up to
+// AGE_EXPIRED, and the count travels with the request.
+module edy_oq_np_queue
+  import edy_pkg::*;
+#(
+    localparam int unsigned NP_DEPTH   = NPH_ADV,
+    localparam int unsigned NP_PTR_W   = $clog2(NP_DEPTH),
+    localparam int unsigned NP_COUNT_W = $clog2(NP_DEPTH + 1)
+) (
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic    [1:0] np_push,
+    input  np_req_t [1:0] np_wdata,
+    input  seq_t    [1:0] np_wstamp,
+    input  seq_t          np_local_done,
+    input  logic          np_age_tick,
+    output logic          np_valid,
+    output np_req_t       np_rdata,
+    input  logic          np_ready,
+    output logic          np_ret_hdr,
+    output logic    [8:0] np_ret_data
+);
+
+  typedef struct packed {
+    seq_t    stamp;
+    np_req_t req;
+  } np_entry_t;
+
+  np_entry_t [           1:0] entry;
+  logic                       head_direct;
+  logic      [           1:0] queue_push;
+  np_entry_t [           1:0] queue_wdata;
+  logic      [NP_COUNT_W-1:0] queue_count;
+  logic                       queue_busy;
+  logic                       queue_valid;
+  np_entry_t                  queue_rdata;
+  logic                       queue_pop;
+  logic      [  NP_PTR_W-1:0] queue_write_ptr;
+  logic      [  NP_PTR_W-1:0] queue_head_ptr;
+
+  logic      [     AGE_W-1:0] age_q           [NP_DEPTH];
+  logic                       head_valid_q;
+  np_req_t                    head_req_q;
+  seq_t                       head_stamp_q;
+  logic                       head_ok_q;
+  logic      [     AGE_W-1:0] head_age_q;
+  logic                       head_take;
+
+  function automatic logic [AGE_W-1:0] age_step(input logic [AGE_W-1:0] age, input logic tick);
+    return (tick && (age != AGE_EXPIRED)) ? age + 1'b1 : age;
+  endfunction
+
+  // Modular compare, as stamps never wrap within the life of an entry
+  function automatic logic stamp_met(input seq_t done, input seq_t stamp);
+    seq_t diff;
+    diff = done - stamp;
+    return !diff[SEQ_W-1];
+  endfunction
+
+  // Queue body
+  for (genvar i = 0; i < 2; i++) begin : g_entry
+    assign entry[i] = '{stamp: np_wstamp[i], req: np_wdata[i]};
+  end
+
+  // A request that finds the queue and the head register empty goes straight
+  // to the head
+  assign head_direct = np_push[0] && !head_valid_q && !queue_busy;
+  assign queue_push = head_direct ? {1'b0, np_push[1]} : np_push;
+  assign queue_wdata[0] = head_direct ? entry[1] : entry[0];
+  assign queue_wdata[1] = entry[1];
+
+  // verilator lint_off PINCONNECTEMPTY
+  edy_bank_queue #(
+      .WIDTH($bits(np_entry_t)),
+      .DEPTH(NP_DEPTH),
+      .N_WRITE(2),
+      .N_READ(1),
+      .OUT_DEPTH(4)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_discard(1'b0),
+      .queue_push(queue_push),
+      .queue_wdata(queue_wdata),
+      .queue_publish(NP_COUNT_W'($countones(queue_push))),
+      .queue_pop(queue_pop),
+      .queue_valid(queue_valid),
+      .queue_rdata(queue_rdata),
+      .queue_count(queue_count),
+      .queue_write_ptr(queue_write_ptr),
+      .queue_head_ptr(queue_head_ptr)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign queue_busy = (queue_count != '0);
+
+  // Ages by queue position
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NP_DEPTH; p++) begin
+        age_q[p] <= '0;
+      end
+    end else begin
+      for (int p = 0; p < NP_DEPTH; p++) begin
+        if ((queue_push[0] && queue_write_ptr == NP_PTR_W'(p)) ||
+            (queue_push[1] && NP_PTR_W'(queue_write_ptr + 1'b1) == NP_PTR_W'(p))) begin
+          age_q[p] <= '0;
+        end else begin
+          age_q[p] <= age_step(age_q[p], np_age_tick);
+        end
+      end
+    end
+  end
+
+  // Head register and its stamp check
+  assign head_take = head_valid_q && head_ok_q && np_ready;
+  assign queue_pop = queue_valid && (!head_valid_q || head_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_ok_q <= 1'b0;
+      head_age_q <= '0;
+    end else if (queue_pop) begin
+      head_valid_q <= 1'b1;
+      head_ok_q <= stamp_met(np_local_done, queue_rdata.stamp);
+      head_age_q <= age_step(age_q[queue_head_ptr], np_age_tick);
+    end else if (head_direct) begin
+      head_valid_q <= 1'b1;
+      head_ok_q <= stamp_met(np_local_done, entry[0].stamp);
+      head_age_q <= '0;
+    end else begin
+      head_valid_q <= head_valid_q && !head_take;
+      head_ok_q <= head_ok_q || stamp_met(np_local_done, head_stamp_q);
+      head_age_q <= age_step(head_age_q, np_age_tick);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      head_req_q   <= queue_rdata.req;
+      head_stamp_q <= queue_rdata.stamp;
+    end else if (head_direct) begin
+      head_req_q   <= entry[0].req;
+      head_stamp_q <= entry[0].stamp;
+    end
+  end
+
+  always_comb begin
+    np_rdata = head_req_q;
+    np_rdata.age = head_age_q;
+  end
+
+  assign np_valid = head_valid_q && head_ok_q;
+
+  // Credits of the request leaving
+  assign np_ret_hdr = head_take;
+  assign np_ret_data = (head_take && head_req_q.hdr.fmt[1]) ? data_credits(
+      length_dw(head_req_q.hdr.length)
+  ) : '0;
+
+endmodule

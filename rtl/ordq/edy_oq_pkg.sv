@@ -1,0 +1,46 @@
+// Types shared by the ordering-queue modules
+package edy_oq_pkg;
+
+  import edy_pkg::*;
+
+  localparam int unsigned ROWS_W = 7;
+  localparam int unsigned ROW_COUNT_W = $clog2(POST_ROWS + 1);
+
+  // Header-stage fields of a slot that the queues keep
+  typedef struct packed {
+    rx_hdr_t              info;
+    dest_e                dest;
+    cpl_status_e          rej_status;
+    logic [WIN_IDX_W-1:0] win;
+    logic                 lut_hit;
+    logic [LUT_IDX_W-1:0] lut_idx;
+    logic                 fabric_only;
+  } tlp_info_t;
+
+  // What one slot does to the queues in a cycle
+  typedef struct packed {
+    logic [1:0]        row_push;
+    logic [1:0]        row_last;
+    row_t [1:0]        row;
+    logic              cross_rows;
+    logic              local_rows;
+    logic              cross_hdr;
+    logic              local_hdr;
+    logic              cross_end;
+    logic              local_end;
+    logic              end_bad;
+    logic [8:0]        credits;
+    logic [ROWS_W-1:0] local_publish;
+    logic              cross_np;
+    logic              local_np;
+    tlp_info_t         info;
+    logic [255:0]      operand;
+  } slot_step_t;
+
+  // Crossing header entry; the sequence number is added as it leaves
+  typedef struct packed {
+    tlp_hdr_t             hdr;
+    logic [WIN_IDX_W-1:0] win;
+  } cross_entry_t;
+
+endpackage

@@ -1,0 +1,264 @@
+// Posted FIFO of one ingress: a header queue and an address-aligned row
+// buffer, both in four RAM banks. Headers pass a head register that holds
+// them until their local-order stamp is met. Each TLP's last row carries a
+// flag, and a small end queue keeps the bad state and data credits of every
+// TLP whose rows are all written, so credits return as its last row leaves.
+module edy_oq_post_fifo
+  import edy_pkg::*;
+#(
+    parameter int unsigned HDR_W = 64,
+    parameter bit CHECK_STAMP = 1'b1,
+    localparam int unsigned HDR_DEPTH = PH_ADV,
+    localparam int unsigned ROW_PTR_W = $clog2(POST_ROWS),
+    localparam int unsigned ROW_COUNT_W = $clog2(POST_ROWS + 1),
+    localparam int unsigned HDR_COUNT_W = $clog2(HDR_DEPTH + 1),
+    localparam int unsigned DATA_W = CHECK_STAMP ? HDR_W - SEQ_W : HDR_W
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic [            1:0]            fifo_hdr_push,
+    input  logic [            1:0][HDR_W-1:0] fifo_hdr_wdata,
+    input  logic                              fifo_row_discard,
+    input  logic [            3:0]            fifo_row_push,
+    input  row_t [            3:0]            fifo_row_wdata,
+    input  logic [            3:0]            fifo_row_wlast,
+    input  logic [ROW_COUNT_W-1:0]            fifo_row_publish,
+    input  logic [            1:0]            fifo_end_push,
+    input  logic [            1:0]            fifo_end_bad,
+    input  logic [            1:0][      8:0] fifo_end_credits,
+    input  seq_t                              fifo_local_done,
+    input  logic                              fifo_flush,
+    output logic                              fifo_hdr_valid,
+    output logic [     DATA_W-1:0]            fifo_hdr_rdata,
+    input  logic                              fifo_hdr_pop,
+    output logic [            1:0]            fifo_row_valid,
+    output row_t [            1:0]            fifo_row_rdata,
+    output logic [            1:0]            fifo_row_last,
+    input  logic [            1:0]            fifo_row_pop,
+    output logic                              fifo_tlp_done,
+    output logic                              fifo_tlp_bad,
+    output logic [            1:0]            fifo_ret_hdr,
+    output logic [            9:0]            fifo_ret_data,
+    output logic                              fifo_hdr_flushed,
+    output logic                              fifo_empty
+);
+
+  localparam int unsigned END_PTR_W = $clog2(HDR_DEPTH);
+  localparam int unsigned END_COUNT_W = $clog2(HDR_DEPTH + 1);
+
+  typedef struct packed {
+    logic       bad;
+    logic [8:0] credits;
+  } tlp_end_t;
+
+  logic                                  hdr_queue_valid;
+  logic     [      HDR_W-1:0]            hdr_queue_rdata;
+  logic                                  head_direct;
+  logic     [            1:0]            hdr_queue_push;
+  logic     [            1:0][HDR_W-1:0] hdr_queue_wdata;
+  logic     [      HDR_W-1:0]            head_load;
+  logic                                  hdr_queue_pop;
+  logic     [HDR_COUNT_W-1:0]            hdr_queue_count;
+  logic     [ROW_COUNT_W-1:0]            row_queue_count;
+
+  logic                                  head_valid_q;
+  logic     [     DATA_W-1:0]            head_data_q;
+  seq_t                                  head_stamp_q;
+  logic                                  head_ok_q;
+  seq_t                                  load_stamp;
+  logic                                  head_take;
+
+  logic     [            1:0]            row_queue_valid;
+  row_t     [            1:0]            row_queue_rdata;
+  logic     [            1:0]            row_pop;
+  logic     [  ROW_PTR_W-1:0]            row_write_ptr;
+  logic     [  ROW_PTR_W-1:0]            row_head_ptr;
+  logic     [  POST_ROWS-1:0]            row_last_q;
+  logic     [            1:0]            row_last;
+
+  tlp_end_t                              end_mem         [HDR_DEPTH];
+  logic     [  END_PTR_W-1:0]            end_write_q;
+  logic     [  END_PTR_W-1:0]            end_read_q;
+  logic     [END_COUNT_W-1:0]            end_count_q;
+  tlp_end_t [            1:0]            end_head;
+  logic     [            1:0]            end_pop;
+
+  function automatic logic [ROW_PTR_W-1:0] row_ptr_add(input logic [ROW_PTR_W-1:0] ptr,
+                                                       input logic [1:0] amount);
+    logic [ROW_PTR_W:0] sum;
+    sum = {1'b0, ptr} + (ROW_PTR_W + 1)'(amount);
+    return (sum >= (ROW_PTR_W + 1)'(POST_ROWS)) ?
+        ROW_PTR_W'(sum - (ROW_PTR_W + 1)'(POST_ROWS)) : ROW_PTR_W'(sum);
+  endfunction
+
+  // Modular compare, as stamps never wrap within the life of an entry
+  function automatic logic stamp_met(input seq_t done, input seq_t stamp);
+    seq_t diff;
+    diff = done - stamp;
+    return !diff[SEQ_W-1];
+  endfunction
+
+  // Header queue; a header that finds the queue and the head register empty
+  // goes straight to the head to keep the cut-through latency at two cycles
+  assign head_direct = fifo_hdr_push[0] && !head_valid_q && (hdr_queue_count == '0);
+  assign hdr_queue_push = head_direct ? {1'b0, fifo_hdr_push[1]} : fifo_hdr_push;
+  assign hdr_queue_wdata[0] = head_direct ? fifo_hdr_wdata[1] : fifo_hdr_wdata[0];
+  assign hdr_queue_wdata[1] = fifo_hdr_wdata[1];
+
+  // verilator lint_off PINCONNECTEMPTY
+  edy_bank_queue #(
+      .WIDTH(HDR_W),
+      .DEPTH(HDR_DEPTH),
+      .N_WRITE(2),
+      .N_READ(1),
+      .OUT_DEPTH(4)
+  ) u_hdr_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_discard(1'b0),
+      .queue_push(hdr_queue_push),
+      .queue_wdata(hdr_queue_wdata),
+      .queue_publish(HDR_COUNT_W'($countones(hdr_queue_push))),
+      .queue_pop(hdr_queue_pop),
+      .queue_valid(hdr_queue_valid),
+      .queue_rdata(hdr_queue_rdata),
+      .queue_count(hdr_queue_count),
+      .queue_write_ptr(),
+      .queue_head_ptr()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Head register and its stamp check
+  assign head_load = hdr_queue_pop ? hdr_queue_rdata : fifo_hdr_wdata[0];
+
+  if (CHECK_STAMP) begin : g_load_stamp
+    assign load_stamp = head_load[HDR_W-1-:SEQ_W];
+  end else begin : g_no_stamp
+    assign load_stamp = fifo_local_done;
+  end
+
+  assign head_take = head_valid_q && (fifo_flush || (fifo_hdr_pop && head_ok_q));
+  assign hdr_queue_pop = hdr_queue_valid && (!head_valid_q || head_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_ok_q <= 1'b0;
+    end else if (hdr_queue_pop || head_direct) begin
+      head_valid_q <= 1'b1;
+      head_ok_q <= !CHECK_STAMP || stamp_met(fifo_local_done, load_stamp);
+    end else begin
+      head_valid_q <= head_valid_q && !head_take;
+      head_ok_q <= head_ok_q || stamp_met(fifo_local_done, head_stamp_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hdr_queue_pop || head_direct) begin
+      head_data_q  <= head_load[DATA_W-1:0];
+      head_stamp_q <= load_stamp;
+    end
+  end
+
+  assign fifo_hdr_valid = head_valid_q && head_ok_q && !fifo_flush;
+  assign fifo_hdr_rdata = head_data_q;
+  assign fifo_hdr_flushed = head_valid_q && fifo_flush;
+
+  // Row buffer
+  assign row_pop = fifo_flush ? row_queue_valid : fifo_row_pop;
+
+  edy_bank_queue #(
+      .WIDTH(ROW_W),
+      .DEPTH(POST_ROWS),
+      .N_WRITE(4),
+      .N_READ(2),
+      .OUT_DEPTH(6)
+  ) u_row_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .queue_discard(fifo_row_discard),
+      .queue_push(fifo_row_push),
+      .queue_wdata(fifo_row_wdata),
+      .queue_publish(fifo_row_publish),
+      .queue_pop(row_pop),
+      .queue_valid(row_queue_valid),
+      .queue_rdata(row_queue_rdata),
+      .queue_count(row_queue_count),
+      .queue_write_ptr(row_write_ptr),
+      .queue_head_ptr(row_head_ptr)
+  );
+
+  // Last-row flags beside the RAM
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 4; i++) begin
+      if (fifo_row_push[i]) begin
+        row_last_q[row_ptr_add(row_write_ptr, 2'(i))] <= fifo_row_wlast[i];
+      end
+    end
+  end
+
+  // POST_ROWS is not a power of two, so the reads are AND-OR muxes
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      row_last[j] = 1'b0;
+      for (int r = 0; r < POST_ROWS; r++) begin
+        row_last[j] |= row_last_q[r] && (row_ptr_add(row_head_ptr, 2'(j)) == ROW_PTR_W'(r));
+      end
+    end
+  end
+
+  assign fifo_row_valid = fifo_flush ? 2'b00 : row_queue_valid;
+  assign fifo_row_rdata = row_queue_rdata;
+  assign fifo_row_last  = row_last;
+
+  // End queue, one entry per TLP with all rows written
+  always_ff @(posedge clk) begin
+    if (fifo_end_push[0]) begin
+      end_mem[end_write_q] <= '{bad: fifo_end_bad[0], credits: fifo_end_credits[0]};
+    end
+    if (fifo_end_push[1]) begin
+      end_mem[END_PTR_W'(end_write_q+END_PTR_W'(fifo_end_push[0]))] <= '{
+          bad: fifo_end_bad[1],
+          credits: fifo_end_credits[1]
+      };
+    end
+  end
+
+  assign end_head[0] = end_mem[end_read_q];
+  assign end_head[1] = end_mem[END_PTR_W'(end_read_q+1'b1)];
+  assign end_pop = row_pop & row_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_write_q <= '0;
+      end_read_q  <= '0;
+      end_count_q <= '0;
+    end else begin
+      end_write_q <= END_PTR_W'(end_write_q + $countones(fifo_end_push));
+      end_read_q <= END_PTR_W'(end_read_q + $countones(end_pop));
+      end_count_q <= end_count_q + END_COUNT_W'($countones(
+          fifo_end_push
+      )) - END_COUNT_W'($countones(
+          end_pop
+      ));
+    end
+  end
+
+  assign fifo_tlp_done = (end_count_q != '0);
+  assign fifo_tlp_bad  = fifo_tlp_done && end_head[0].bad;
+
+  // Credits of TLPs whose last row left
+  always_comb begin
+    fifo_ret_hdr  = 2'($countones(end_pop));
+    fifo_ret_data = '0;
+    if (end_pop[0]) begin
+      fifo_ret_data = 10'(end_head[0].credits);
+    end
+    if (end_pop[1]) begin
+      fifo_ret_data += end_pop[0] ? 10'(end_head[1].credits) : 10'(end_head[0].credits);
+    end
+  end
+
+  assign fifo_empty = !head_valid_q && (hdr_queue_count == '0) && (row_queue_count == '0);
+
+endmodule

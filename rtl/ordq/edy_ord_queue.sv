@@ -1,0 +1,470 @@
+// Ordering queues of one ingress side. The steering stage sorts each
+// translated slot into the crossing or local posted FIFO, the crossing or local
+// non-posted queue, or drops it; crossing writes cut through, while local
+// writes and every request are queued whole at their end. Queue entries record
+// the count of local writes enqueued before them and leave only once that many
+// were performed, and credits return when an entry leaves or is dropped.
+module edy_ord_queue
+  import edy_pkg::*;
+  import edy_oq_pkg::*;
+(
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  xl_slot_t    [    N_SLOT-1:0]      xl_oq_slot,
+    input  logic                              tx_oq_post_ready,
+    input  logic        [           1:0]      tx_oq_row_pop,
+    input  logic                              regs_oq_post_ready,
+    input  logic        [           1:0]      regs_oq_row_pop,
+    input  logic                              regs_oq_post_done,
+    input  logic                              trk_oq_np_ready,
+    input  logic                              lcq_oq_np_ready,
+    input  logic                              trk_oq_age_tick,
+    input  logic                              err_oq_far_down,
+    output logic                              oq_tx_post_valid,
+    output post_hdr_t                         oq_tx_post_hdr,
+    output logic        [           1:0]      oq_tx_row_valid,
+    output row_t        [           1:0]      oq_tx_row,
+    output logic        [           1:0]      oq_tx_row_last,
+    output logic                              oq_tx_row_tlp_done,
+    output logic                              oq_tx_row_tlp_bad,
+    output logic                              oq_regs_post_valid,
+    output local_post_t                       oq_regs_post,
+    output logic        [           1:0]      oq_regs_row_valid,
+    output row_t        [           1:0]      oq_regs_row,
+    output logic        [           1:0]      oq_regs_row_last,
+    output logic                              oq_trk_np_valid,
+    output np_req_t                           oq_trk_np,
+    output logic                              oq_lcq_np_valid,
+    output np_req_t                           oq_lcq_np,
+    output logic        [           1:0]      oq_trk_inflight_inc,
+    output logic        [           1:0][2:0] oq_trk_inflight_win,
+    output seq_t                              oq_seq_count,
+    output logic                              oq_ctl_init_done,
+    output logic        [ HDR_RET_W-1:0]      oq_ctl_ph_return,
+    output logic        [DATA_RET_W-1:0]      oq_ctl_pd_return,
+    output logic        [ HDR_RET_W-1:0]      oq_ctl_nph_return,
+    output logic        [DATA_RET_W-1:0]      oq_ctl_npd_return,
+    output logic                              oq_err_flush_done
+);
+
+  slot_step_t   [     N_SLOT-1:0]                                 slot_step;
+  logic                                                           local_discard;
+  logic         [            1:0]                                 cross_starts;
+  logic                                                           cross_open;
+  logic         [            1:0]                                 drop_posted_hdr;
+  logic         [            9:0]                                 drop_posted_data;
+  logic         [            1:0]                                 drop_np_hdr;
+  logic         [            9:0]                                 drop_np_data;
+
+  // Queue write ports
+  logic         [            1:0]                                 cross_hdr_lane;
+  logic         [            1:0][SEQ_W+$bits(cross_entry_t)-1:0] cross_hdr_word;
+  logic         [            1:0]                                 local_hdr_lane;
+  local_post_t  [            1:0]                                 local_hdr_data;
+  logic         [            3:0]                                 cross_row_lane;
+  row_t         [            3:0]                                 cross_row_data;
+  logic         [            3:0]                                 cross_row_last;
+  logic         [            3:0]                                 local_row_lane;
+  row_t         [            3:0]                                 local_row_data;
+  logic         [            3:0]                                 local_row_last;
+  logic         [ROW_COUNT_W-1:0]                                 cross_row_publish;
+  logic         [ROW_COUNT_W-1:0]                                 local_row_publish;
+  logic         [            1:0]                                 cross_end_lane;
+  logic         [            1:0]                                 cross_end_bad;
+  logic         [            1:0][                           8:0] cross_end_credits;
+  logic         [            1:0]                                 local_end_lane;
+  logic         [            1:0][                           8:0] local_end_credits;
+  logic         [            1:0]                                 cross_np_lane;
+  np_req_t      [            1:0]                                 cross_np_data;
+  seq_t         [            1:0]                                 cross_np_stamp;
+  logic         [            1:0]                                 local_np_lane;
+  np_req_t      [            1:0]                                 local_np_data;
+  seq_t         [            1:0]                                 local_np_stamp;
+
+  // Queue outputs
+  logic                                                           cross_hdr_valid;
+  cross_entry_t                                                   cross_hdr_head;
+  logic                                                           cross_hdr_flushed;
+  logic                                                           cross_empty;
+  logic         [            1:0]                                 cross_ret_hdr;
+  logic         [            9:0]                                 cross_ret_data;
+  logic         [            1:0]                                 local_ret_hdr;
+  logic         [            9:0]                                 local_ret_data;
+  logic                                                           cross_np_ret_hdr;
+  logic         [            8:0]                                 cross_np_ret_data;
+  logic                                                           local_np_ret_hdr;
+  logic         [            8:0]                                 local_np_ret_data;
+
+  // Counters
+  seq_t                                                           local_enq;
+  seq_t                                                           local_enq_one;
+  seq_t         [     N_SLOT-1:0]                                 slot_stamp;
+  seq_t                                                           local_done;
+  seq_t                                                           seq_count;
+  seq_t                                                           seq_count_one;
+  seq_t                                                           seq_count_two;
+  logic         [            1:0]                                 start_count;
+  seq_t                                                           post_seq;
+  seq_t                                                           post_seq_one;
+  seq_t                                                           post_seq_two;
+  logic                                                           post_take_q;
+  logic                                                           local_done_step_q;
+  logic                                                           init_done_q;
+  logic                                                           flush_done_q;
+
+  function automatic np_req_t np_request(input tlp_info_t tlp, input logic [255:0] payload);
+    np_req_t req;
+    req.hdr = tlp.info.hdr;
+    req.kind = tlp.info.kind;
+    req.dest = tlp.dest;
+    req.rej_status = tlp.rej_status;
+    req.win = tlp.win;
+    req.lut_hit = tlp.lut_hit;
+    req.lut_idx = tlp.lut_idx;
+    req.fabric_only = tlp.fabric_only;
+    req.age = '0;
+    req.operand = payload;
+    return req;
+  endfunction
+
+  // Steering, one cycle ahead of the queues
+  edy_oq_steer u_steer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .xl_oq_slot(xl_oq_slot),
+      .steer_step(slot_step),
+      .steer_local_discard(local_discard),
+      .steer_cross_starts(cross_starts),
+      .steer_cross_open(cross_open),
+      .steer_drop_posted_hdr(drop_posted_hdr),
+      .steer_drop_posted_data(drop_posted_data),
+      .steer_drop_np_hdr(drop_np_hdr),
+      .steer_drop_np_data(drop_np_data)
+  );
+
+  // Local writes enqueued; a request in slot 1 counts a local write that
+  // slot 0 ends
+  // verilator lint_off PINCONNECTEMPTY
+  edy_oq_counter u_local_enq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count_up(2'(slot_step[0].local_hdr) + 2'(slot_step[1].local_hdr)),
+      .count_down(1'b0),
+      .count_value(local_enq),
+      .count_plus_one(local_enq_one),
+      .count_plus_two()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign slot_stamp[0] = local_enq;
+  assign slot_stamp[1] = slot_step[0].local_hdr ? local_enq_one : local_enq;
+
+  // Header, end and request lanes, slot 0 first
+  always_comb begin
+    cross_hdr_lane = '0;
+    cross_hdr_word = '0;
+    local_hdr_lane = '0;
+    local_hdr_data = '0;
+    cross_end_lane = '0;
+    cross_end_bad = '0;
+    cross_end_credits = '0;
+    local_end_lane = '0;
+    local_end_credits = '0;
+    cross_np_lane = '0;
+    cross_np_data = '0;
+    cross_np_stamp = '0;
+    local_np_lane = '0;
+    local_np_data = '0;
+    local_np_stamp = '0;
+    for (int s = 0; s < N_SLOT; s++) begin
+      int unsigned lane;
+      lane = (s == 1) ? int'(slot_step[0].cross_hdr) : 0;
+      if (slot_step[s].cross_hdr) begin
+        cross_hdr_lane[lane] = 1'b1;
+        cross_hdr_word[lane] = {
+          slot_stamp[s],
+          cross_entry_t'{hdr: slot_step[s].info.info.hdr, win: slot_step[s].info.win}
+        };
+      end
+      lane = (s == 1) ? int'(slot_step[0].local_hdr) : 0;
+      if (slot_step[s].local_hdr) begin
+        local_hdr_lane[lane] = 1'b1;
+        local_hdr_data[lane] = '{hdr: slot_step[s].info.info.hdr, dest: slot_step[s].info.dest};
+      end
+      lane = (s == 1) ? int'(slot_step[0].cross_end) : 0;
+      if (slot_step[s].cross_end) begin
+        cross_end_lane[lane] = 1'b1;
+        cross_end_bad[lane] = slot_step[s].end_bad;
+        cross_end_credits[lane] = slot_step[s].credits;
+      end
+      lane = (s == 1) ? int'(slot_step[0].local_end) : 0;
+      if (slot_step[s].local_end) begin
+        local_end_lane[lane] = 1'b1;
+        local_end_credits[lane] = slot_step[s].credits;
+      end
+      lane = (s == 1) ? int'(slot_step[0].cross_np) : 0;
+      if (slot_step[s].cross_np) begin
+        cross_np_lane[lane]  = 1'b1;
+        cross_np_data[lane]  = np_request(slot_step[s].info, slot_step[s].operand);
+        cross_np_stamp[lane] = slot_stamp[s];
+      end
+      lane = (s == 1) ? int'(slot_step[0].local_np) : 0;
+      if (slot_step[s].local_np) begin
+        local_np_lane[lane]  = 1'b1;
+        local_np_data[lane]  = np_request(slot_step[s].info, slot_step[s].operand);
+        local_np_stamp[lane] = slot_stamp[s];
+      end
+    end
+  end
+
+  // Row lanes of each posted FIFO
+  always_comb begin
+    cross_row_lane = '0;
+    cross_row_data = '0;
+    cross_row_last = '0;
+    local_row_lane = '0;
+    local_row_data = '0;
+    local_row_last = '0;
+    cross_row_publish = '0;
+    local_row_publish = '0;
+    for (int s = 0; s < N_SLOT; s++) begin
+      int unsigned base;
+      base = 0;
+      if (slot_step[s].cross_rows) begin
+        if (s == 1 && slot_step[0].cross_rows) begin
+          base = $countones(slot_step[0].row_push);
+        end
+        for (int i = 0; i < ROWS_PER_SLOT; i++) begin
+          if (slot_step[s].row_push[i]) begin
+            cross_row_lane[base+i] = 1'b1;
+            cross_row_data[base+i] = slot_step[s].row[i];
+            cross_row_last[base+i] = slot_step[s].row_last[i];
+          end
+        end
+        cross_row_publish += ROW_COUNT_W'($countones(slot_step[s].row_push));
+      end
+      if (slot_step[s].local_rows) begin
+        if (s == 1 && slot_step[0].local_rows) begin
+          base = $countones(slot_step[0].row_push);
+        end
+        for (int i = 0; i < ROWS_PER_SLOT; i++) begin
+          if (slot_step[s].row_push[i]) begin
+            local_row_lane[base+i] = 1'b1;
+            local_row_data[base+i] = slot_step[s].row[i];
+            local_row_last[base+i] = slot_step[s].row_last[i];
+          end
+        end
+        local_row_publish += ROW_COUNT_W'(slot_step[s].local_publish);
+      end
+    end
+  end
+
+  // Crossing posted FIFO
+  edy_oq_post_fifo #(
+      .HDR_W(SEQ_W + $bits(cross_entry_t)),
+      .CHECK_STAMP(1'b1)
+  ) u_cross_post (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_hdr_push(cross_hdr_lane),
+      .fifo_hdr_wdata(cross_hdr_word),
+      .fifo_row_discard(1'b0),
+      .fifo_row_push(cross_row_lane),
+      .fifo_row_wdata(cross_row_data),
+      .fifo_row_wlast(cross_row_last),
+      .fifo_row_publish(cross_row_publish),
+      .fifo_end_push(cross_end_lane),
+      .fifo_end_bad(cross_end_bad),
+      .fifo_end_credits(cross_end_credits),
+      .fifo_local_done(local_done),
+      .fifo_flush(err_oq_far_down),
+      .fifo_hdr_valid(cross_hdr_valid),
+      .fifo_hdr_rdata(cross_hdr_head),
+      .fifo_hdr_pop(tx_oq_post_ready),
+      .fifo_row_valid(oq_tx_row_valid),
+      .fifo_row_rdata(oq_tx_row),
+      .fifo_row_last(oq_tx_row_last),
+      .fifo_row_pop(tx_oq_row_pop),
+      .fifo_tlp_done(oq_tx_row_tlp_done),
+      .fifo_tlp_bad(oq_tx_row_tlp_bad),
+      .fifo_ret_hdr(cross_ret_hdr),
+      .fifo_ret_data(cross_ret_data),
+      .fifo_hdr_flushed(cross_hdr_flushed),
+      .fifo_empty(cross_empty)
+  );
+
+  assign oq_tx_post_valid = cross_hdr_valid;
+  assign post_seq = post_take_q ? post_seq_two : post_seq_one;
+  assign oq_tx_post_hdr = '{hdr: cross_hdr_head.hdr, seq: post_seq, win: cross_hdr_head.win};
+
+  // Local posted FIFO, whole TLPs only, so its end state is never needed
+  // verilator lint_off PINCONNECTEMPTY
+  edy_oq_post_fifo #(
+      .HDR_W($bits(local_post_t)),
+      .CHECK_STAMP(1'b0)
+  ) u_local_post (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_hdr_push(local_hdr_lane),
+      .fifo_hdr_wdata(local_hdr_data),
+      .fifo_row_discard(local_discard),
+      .fifo_row_push(local_row_lane),
+      .fifo_row_wdata(local_row_data),
+      .fifo_row_wlast(local_row_last),
+      .fifo_row_publish(local_row_publish),
+      .fifo_end_push(local_end_lane),
+      .fifo_end_bad(2'b00),
+      .fifo_end_credits(local_end_credits),
+      .fifo_local_done(local_done),
+      .fifo_flush(1'b0),
+      .fifo_hdr_valid(oq_regs_post_valid),
+      .fifo_hdr_rdata(oq_regs_post),
+      .fifo_hdr_pop(regs_oq_post_ready),
+      .fifo_row_valid(oq_regs_row_valid),
+      .fifo_row_rdata(oq_regs_row),
+      .fifo_row_last(oq_regs_row_last),
+      .fifo_row_pop(regs_oq_row_pop),
+      .fifo_tlp_done(),
+      .fifo_tlp_bad(),
+      .fifo_ret_hdr(local_ret_hdr),
+      .fifo_ret_data(local_ret_data),
+      .fifo_hdr_flushed(),
+      .fifo_empty()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // Non-posted queues
+  edy_oq_np_queue u_cross_np (
+      .clk(clk),
+      .rst_n(rst_n),
+      .np_push(cross_np_lane),
+      .np_wdata(cross_np_data),
+      .np_wstamp(cross_np_stamp),
+      .np_local_done(local_done),
+      .np_age_tick(trk_oq_age_tick),
+      .np_valid(oq_trk_np_valid),
+      .np_rdata(oq_trk_np),
+      .np_ready(trk_oq_np_ready),
+      .np_ret_hdr(cross_np_ret_hdr),
+      .np_ret_data(cross_np_ret_data)
+  );
+
+  edy_oq_np_queue u_local_np (
+      .clk(clk),
+      .rst_n(rst_n),
+      .np_push(local_np_lane),
+      .np_wdata(local_np_data),
+      .np_wstamp(local_np_stamp),
+      .np_local_done(local_done),
+      .np_age_tick(1'b0),
+      .np_valid(oq_lcq_np_valid),
+      .np_rdata(oq_lcq_np),
+      .np_ready(lcq_oq_np_ready),
+      .np_ret_hdr(local_np_ret_hdr),
+      .np_ret_data(local_np_ret_data)
+  );
+
+  // Window in-flight counts of accepted crossing requests
+  always_comb begin
+    for (int s = 0; s < N_SLOT; s++) begin
+      oq_trk_inflight_inc[s] = slot_step[s].cross_np && !slot_step[s].info.lut_hit;
+      oq_trk_inflight_win[s] = oq_trk_inflight_inc[s] ? slot_step[s].info.win : '0;
+    end
+  end
+
+  // Credit returns, dropped TLPs included
+  edy_oq_credit #(
+      .N_SOURCE(3)
+  ) u_posted_credit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .credit_hdr_free({cross_ret_hdr, local_ret_hdr, drop_posted_hdr}),
+      .credit_data_free({cross_ret_data, local_ret_data, drop_posted_data}),
+      .credit_hdr_return(oq_ctl_ph_return),
+      .credit_data_return(oq_ctl_pd_return)
+  );
+
+  edy_oq_credit #(
+      .N_SOURCE(3)
+  ) u_np_credit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .credit_hdr_free({2'(cross_np_ret_hdr), 2'(local_np_ret_hdr), drop_np_hdr}),
+      .credit_data_free({10'(cross_np_ret_data), 10'(local_np_ret_data), drop_np_data}),
+      .credit_hdr_return(oq_ctl_nph_return),
+      .credit_data_return(oq_ctl_npd_return)
+  );
+
+  // Counters
+  assign start_count = 2'(cross_starts[0]) + 2'(cross_starts[1]);
+
+  edy_oq_counter u_seq_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count_up(start_count),
+      .count_down(cross_hdr_flushed),
+      .count_value(seq_count),
+      .count_plus_one(seq_count_one),
+      .count_plus_two(seq_count_two)
+  );
+
+  // Counted at the input, so a completion behind a write in the same beat sees it
+  always_comb begin
+    case (start_count)
+      2'd1: oq_seq_count = seq_count_one;
+      2'd2: oq_seq_count = seq_count_two;
+      default: oq_seq_count = seq_count;
+    endcase
+  end
+
+  // Local writes performed and crossing writes taken are counted a cycle
+  // late, so that no carry chain hangs off the consumers' handshakes. The late
+  // performed count only delays a waiting entry; the sequence number looks one
+  // further ahead while a take is still being counted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_done_step_q <= 1'b0;
+      post_take_q <= 1'b0;
+    end else begin
+      local_done_step_q <= regs_oq_post_done;
+      post_take_q <= oq_tx_post_valid && tx_oq_post_ready;
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  edy_oq_counter u_local_done (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count_up({1'b0, local_done_step_q}),
+      .count_down(1'b0),
+      .count_value(local_done),
+      .count_plus_one(),
+      .count_plus_two()
+  );
+
+  edy_oq_counter u_post_taken (
+      .clk(clk),
+      .rst_n(rst_n),
+      .count_up({1'b0, post_take_q}),
+      .count_down(1'b0),
+      .count_value(),
+      .count_plus_one(post_seq_one),
+      .count_plus_two(post_seq_two)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q  <= 1'b0;
+      flush_done_q <= 1'b0;
+    end else begin
+      init_done_q <= 1'b1;
+      flush_done_q <= err_oq_far_down && cross_empty && !cross_open && (cross_starts == '0) &&
+          !slot_step[0].cross_rows && !slot_step[1].cross_rows;
+    end
+  end
+
+  assign oq_ctl_init_done  = init_done_q;
+  assign oq_err_flush_done = flush_done_q;
+
+endmodule

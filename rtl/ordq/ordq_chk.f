@@ -1,0 +1,1 @@
+rtl/bind/edy_ord_queue_chk.sv
