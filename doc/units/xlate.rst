@@ -1,0 +1,154 @@
+Translation
+===========
+
+Translation (``edy_xlate``, one per side) sits between the parser and the ordering queue. It looks
+at the header of every TLP, decides where the TLP goes, and for a request that hits a window
+rewrites the header for the far side. It has two lanes, one per parser slot, and never stalls. A
+slot that enters in cycle *t* leaves in cycle *t* + 3 with its rows and end flags delayed alike, so
+the ordering queue sees exactly the slot stream that the parser produced, with a destination added.
+
+The unit is split into ``edy_xlate`` (stage 1, the lanes and the event hold), ``edy_xlate_state``
+(the translation registers) and ``edy_xlate_lane`` (stages 2 and 3 of one lane).
+
+Pipeline
+--------
+
+1. Stage 1 registers both slots and the far side's state. In the same cycle it decodes a good
+   BAR0 write of each slot into a register pair write (see below).
+2. Stage 2 compares the BAR2 offset of each lane with every direct window at once, reads the
+   lane's lookup entry, matches the requester ID against the 64-entry table and checks the
+   register access size. The lowest window hit is selected here, and its translated base and size
+   are registered with the slot, so a later write to the window cannot change a TLP that has
+   already been compared.
+3. Stage 3 picks the destination, forms the translated address and registers the outputs.
+
+Direct windows
+--------------
+
+A window is a masked equality on the page bits of the BAR2 offset (bits ``BAR2_LOG2-1`` down to 12).
+The mask comes from the window's size, so a window of 2^20 bytes compares bits 35 to 20. A window
+takes part only when it is enabled, its size is in 12 to ``BAR2_LOG2 - 1`` and its base lies in the
+lower half of BAR2.
+
+The last dword of the extent is found without a wide adder. We add the dword index of the first
+dword inside its 4 KiB page to the extent minus one, an 11-bit sum whose carry says that the last
+dword is in the next page. Windows are at least 4 KiB and aligned, so the last dword is in the
+window exactly when the first one is and the carry does not push it past the window's last page.
+For example, in an 8 KiB window a 16-dword write at offset 0x1FC0 ends at 0x1FFF and hits, while
+the same write at offset 0x1FC4 ends one page past the window and misses. A good TLP never carries
+into the next page, because the parser marks any request whose extent crosses a 4 KiB boundary as
+malformed. We keep the check so that translation holds its bound without relying on the parser.
+
+The translated address is the window's translated base with its low ``size`` bits taken from the
+request address. Fmt bit 0 is set again from the translated address, so a request that crosses into
+the far side's space above 4 GiB leaves with a 4DW header and one below it with a 3DW header.
+
+Lookup window
+-------------
+
+The upper half of BAR2 is split into ``N_LUT`` segments of 2^(``BAR2_LOG2`` - 1) / ``N_LUT`` bytes,
+2^28 bytes in the default build. The segment index selects one entry, and the request hits when
+the entry is valid and the last dword stays in the same segment (the same carry test as above).
+The translated address is the entry's base with the segment offset in its low bits. The entries
+are flops with one read mux per lane. A lookup hit leaves with ``lut_hit`` and ``lut_idx`` set.
+
+Writes to translation state
+---------------------------
+
+A BAR0 write is applied by translation when it is a memory write of one dword with all bytes
+enabled, or of two dwords at an 8-byte-aligned address with all bytes enabled, is not poisoned, is
+good at its header and ends good in the same slot. Its data is taken from the slot's first row at
+byte ``addr[5:0]``. Stage 1 decodes the write into one select per register dword, and also decodes
+the size field of a ``WIN_CTRL`` write into a mask of the address bits and the base of a
+``WIN_BASE`` write into a check that it lies in the lower half. The state stage then only muxes,
+which keeps lane 1's compare within the cycle. The write still goes on to the local posted FIFO,
+where the register file ignores these offsets.
+
+Both lanes' writes land at the end of the stage 2 compare cycle. Lane 0 compares against the state
+before them, and lane 1 against the state after lane 0's write. A write in slot 0 therefore steers
+a request in slot 1 of the same beat, and any write steers every TLP of the next beat. Lane 1 gets
+its lookup entry through a one-entry override when lane 0 writes the entry it reads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits kept
+   * - ``CTRL``
+     - [0]
+   * - ``WIN_BASE_LO``, ``WIN_XLAT_LO``
+     - [31:12]
+   * - ``WIN_BASE_HI``, ``WIN_XLAT_HI``
+     - [31:0]
+   * - ``WIN_CTRL``
+     - [0], [1], [13:8]
+   * - ``LUT_LO``
+     - [0], [1], [31:12]
+   * - ``LUT_HI``
+     - [31:0]
+   * - ``RID``
+     - [31], [15:0]
+
+Other bits read as zero. Reads come over ``regs_xl_req`` and return one cycle later on
+``xl_regs_rdata``, zero outside these registers (``WIN_INFLIGHT`` belongs to the tracker).
+Writes on ``regs_xl_req`` are ignored, as all writes arrive through the TLP stream.
+
+Destinations
+------------
+
+The outcome of every TLP follows the classification table of the interface specification. The
+requester-ID check applies to BAR2 requests only, so software can always reach the registers.
+A crossing posted write leaves with the far side's bus/device/function as requester ID, tag 0 and
+TD clear. A crossing non-posted request keeps its header apart from the address, because the
+tracker remaps it. Rejected requests carry ``rej_status`` (UR or CA), and ``reason`` holds the
+logged error type. A register write that does not end in its header's slot, or ends bad there, is
+dropped, so the register file only ever sees good writes.
+
+Error events
+------------
+
+A TLP that is dropped, rejected or forwarded poisoned raises one event with its original header.
+The event leaves with the TLP's end. When the TLP proves bad at its end and its header was good,
+the event is withdrawn, because the parser logs the end error and each TLP is logged once. A TLP
+whose header was bad keeps its event, since the parser does not log it again. Only one TLP can be
+open across beats, and it always continues in slot 0, so one held event is enough.
+
+Verification
+------------
+
+The cocotb tests in ``dv/unit/xlate`` drive slots into the unit on Verilator with the bound
+checker active and compare every output slot and event with a Python model that treats windows
+and segments as address ranges. ``make -C dv/unit/xlate`` runs them for ``N_WIN`` = 2 (with
+``N_LUT`` = 16) and ``N_WIN`` = 8 (with ``N_LUT`` = 128).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``test_window_match``
+     - random windows with overlaps, requests at and across window edges, lowest index wins
+   * - ``test_last_byte_bound``
+     - lengths from 1 to 1024 dwords with the last dword on, and one past, the window's end
+   * - ``test_write_then_use``
+     - enable, disable and move a window in slot 0 and use it in slot 1, and in the next beat
+   * - ``test_classification``
+     - kinds, BAR codes, poison, register sizes, far side down, requester-ID check
+   * - ``test_bad_at_end``
+     - events held over multi-beat TLPs and withdrawn for a bad end
+   * - ``test_lookup``
+     - lookup entries written in stream order and requests at segment edges
+   * - ``test_register_readback``
+     - every translation register, 32 and 64 bits wide, and reserved offsets
+   * - ``test_random_mix``
+     - 3,000 beats of random requests and state writes with far-side changes
+
+Both builds pass all eight tests. The bound checker ``edy_xlate_chk`` asserts the fixed latency of
+headers, rows and ends, that no crossing TLP leaves with its first or last dword outside the
+translated range of the window or segment it hit, that crossing TLPs only leave while the far side
+was able to take them, and that events leave only with the end of a TLP.
+
+``make -C dv/unit/xlate formal`` proves the range property with SymbiYosys for 2 windows, 16
+lookup segments and a 1 MiB BAR2, from reset to a depth of 10 cycles, with any stream of slots
+whose good headers have extents of 1 to 1024 dwords. The proof is bounded, so it covers state
+built by up to 20 register writes. It takes under a minute.

@@ -1,0 +1,20 @@
+# Bounded check of the translated range, 2 windows, 16 lookup segments
+[options]
+mode bmc
+depth 10
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang edy_pkg.sv edy_xlate_pkg.sv edy_xlate_state.sv edy_xlate_lane.sv edy_xlate.sv edy_xlate_range_chk.sv edy_xlate_formal.sv --top edy_xlate_formal
+prep -top edy_xlate_formal
+
+[files]
+../../../../rtl/pkg/edy_pkg.sv
+../../../../rtl/xlate/edy_xlate_pkg.sv
+../../../../rtl/xlate/edy_xlate_state.sv
+../../../../rtl/xlate/edy_xlate_lane.sv
+../../../../rtl/xlate/edy_xlate.sv
+edy_xlate_range_chk.sv
+edy_xlate_formal.sv

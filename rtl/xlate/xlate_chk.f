@@ -1,0 +1,1 @@
+rtl/bind/edy_xlate_chk.sv
