@@ -1,0 +1,16 @@
+# One build of the register unit test
+REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+
+SIM ?= verilator
+TOPLEVEL_LANG := verilog
+TOPLEVEL := edy_regs_tb
+COCOTB_TOPLEVEL := edy_regs_tb
+COCOTB_TEST_MODULES := test_regs
+export PYTHONPATH := $(REPO)/dv/unit/regs:$(REPO)/dv/unit/xlate:$(PYTHONPATH)
+
+VERILOG_SOURCES := $(REPO)/rtl/pkg/edy_pkg.sv \
+  $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/regs/regs.f $(REPO)/rtl/regs/regs_chk.f)) \
+  $(REPO)/dv/unit/regs/edy_regs_tb.sv
+EXTRA_ARGS += --assert -Wno-fatal
+
+include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -1,0 +1,107 @@
+// Assertions of the register file
+// verilator lint_off UNUSEDSIGNAL
+module edy_regfile_chk
+  import edy_pkg::*;
+  import edy_regs_pkg::*;
+#(
+    localparam int unsigned N_SIDE = 2
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         oq_regs_post_valid [N_SIDE],
+    input logic     [ROWS_PER_SLOT-1:0] oq_regs_row_valid  [N_SIDE],
+    input logic     [ROWS_PER_SLOT-1:0] oq_regs_row_last   [N_SIDE],
+    input logic                         regs_oq_post_ready [N_SIDE],
+    input logic     [ROWS_PER_SLOT-1:0] regs_oq_row_pop    [N_SIDE],
+    input logic                         regs_oq_post_done  [N_SIDE],
+    input logic                         lcq_regs_rd_valid  [N_SIDE],
+    input logic                         regs_lcq_rd_valid  [N_SIDE],
+    input reg_req_t                     regs_xl_req        [N_SIDE],
+    input reg_req_t                     regs_err_req       [N_SIDE],
+    input reg_req_t                     regs_trk_req       [N_SIDE],
+    input logic     [   REG_DATA_W-1:0] xl_regs_rdata      [N_SIDE],
+    input logic     [   REG_DATA_W-1:0] err_regs_rdata     [N_SIDE],
+    input logic     [   REG_DATA_W-1:0] trk_regs_rdata     [N_SIDE],
+    input logic     [CPL_TIMEOUT_W-1:0] regs_trk_timeout_us[N_SIDE]
+);
+
+  // Reads return in order after this many cycles
+  localparam int unsigned READ_LATENCY = 3;
+
+  for (genvar side = 0; side < N_SIDE; side++) begin : g_side
+    // Local posted FIFO handshake
+    a_ready_with_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        regs_oq_post_ready[side] |-> oq_regs_post_valid[side]);
+    a_pop_with_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (regs_oq_row_pop[side] & ~oq_regs_row_valid[side]) == '0);
+    a_pop_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        regs_oq_row_pop[side][1] |-> regs_oq_row_pop[side][0] && !oq_regs_row_last[side][0]);
+    a_header_with_last_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        regs_oq_post_ready[side] |->
+        (regs_oq_row_pop[side] & oq_regs_row_last[side]) != '0);
+    logic                    ready_prev;
+    logic [READ_LATENCY-1:0] read_history;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ready_prev   <= 1'b0;
+        read_history <= '0;
+      end else begin
+        ready_prev   <= regs_oq_post_ready[side];
+        read_history <= {read_history[READ_LATENCY-2:0], lcq_regs_rd_valid[side]};
+      end
+    end
+
+    a_done_follows_write :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_oq_post_done[side] == ready_prev);
+
+    // Register bus
+    a_read_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        regs_lcq_rd_valid[side] == read_history[READ_LATENCY-1]);
+    a_bus_read_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !regs_xl_req[side].write && !regs_trk_req[side].write);
+    a_err_write_alone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        regs_err_req[side].valid && regs_err_req[side].write |-> !regs_xl_req[side].valid);
+
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      a_one_owner :
+      assert property (@(posedge clk) disable iff (!rst_n) $countones(
+          {xl_regs_rdata[side][32*half+:32] != '0,
+                      err_regs_rdata[side][32*half+:32] != '0,
+                      trk_regs_rdata[side][32*half+:32] != '0}
+      ) <= 1);
+    end
+
+    a_timeout_not_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_trk_timeout_us[side] != '0);
+  end
+
+endmodule
+
+bind edy_regfile edy_regfile_chk u_edy_regfile_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .oq_regs_post_valid (oq_regs_post_valid),
+    .oq_regs_row_valid  (oq_regs_row_valid),
+    .oq_regs_row_last   (oq_regs_row_last),
+    .regs_oq_post_ready (regs_oq_post_ready),
+    .regs_oq_row_pop    (regs_oq_row_pop),
+    .regs_oq_post_done  (regs_oq_post_done),
+    .lcq_regs_rd_valid  (lcq_regs_rd_valid),
+    .regs_lcq_rd_valid  (regs_lcq_rd_valid),
+    .regs_xl_req        (regs_xl_req),
+    .regs_err_req       (regs_err_req),
+    .regs_trk_req       (regs_trk_req),
+    .xl_regs_rdata      (xl_regs_rdata),
+    .err_regs_rdata     (err_regs_rdata),
+    .trk_regs_rdata     (trk_regs_rdata),
+    .regs_trk_timeout_us(regs_trk_timeout_us)
+);
+// verilator lint_on UNUSEDSIGNAL

@@ -1,0 +1,224 @@
+// BAR0 register file of both sides. Each side drains its local posted FIFO
+// one write per cycle, applies register writes it owns, forwards error-unit
+// writes on the register bus and discards the rest. Reads from the local
+// completer are broadcast to the owners, which answer zero outside their own
+// registers, and return in order three cycles later.
+module edy_regfile
+  import edy_pkg::*;
+  import edy_regs_pkg::*;
+#(
+    parameter int unsigned N_WIN    = N_WIN_DEF,
+    parameter int unsigned N_LUT    = N_LUT_DEF,
+    parameter int unsigned N_TAG    = N_TAG_DEF,
+    parameter int unsigned N_LOCK   = N_LOCK_DEF,
+    parameter int unsigned SYNC_KIB = SYNC_KIB_DEF,
+    localparam int unsigned N_SIDE  = 2
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            oq_regs_post_valid [N_SIDE],
+    input  local_post_t                     oq_regs_post       [N_SIDE],
+    input  logic        [ROWS_PER_SLOT-1:0] oq_regs_row_valid  [N_SIDE],
+    input  row_t        [ROWS_PER_SLOT-1:0] oq_regs_row        [N_SIDE],
+    input  logic        [ROWS_PER_SLOT-1:0] oq_regs_row_last   [N_SIDE],
+    output logic                            regs_oq_post_ready [N_SIDE],
+    output logic        [ROWS_PER_SLOT-1:0] regs_oq_row_pop    [N_SIDE],
+    output logic                            regs_oq_post_done  [N_SIDE],
+    input  logic                            lcq_regs_rd_valid  [N_SIDE],
+    input  logic        [   REG_ADDR_W-1:0] lcq_regs_rd_addr   [N_SIDE],
+    input  logic                            lcq_regs_rd_wide   [N_SIDE],
+    output logic                            regs_lcq_rd_valid  [N_SIDE],
+    output logic        [   REG_DATA_W-1:0] regs_lcq_rd_data   [N_SIDE],
+    output reg_req_t                        regs_xl_req        [N_SIDE],
+    input  logic        [   REG_DATA_W-1:0] xl_regs_rdata      [N_SIDE],
+    output reg_req_t                        regs_err_req       [N_SIDE],
+    input  logic        [   REG_DATA_W-1:0] err_regs_rdata     [N_SIDE],
+    output reg_req_t                        regs_trk_req       [N_SIDE],
+    input  logic        [   REG_DATA_W-1:0] trk_regs_rdata     [N_SIDE],
+    output logic        [CPL_TIMEOUT_W-1:0] regs_trk_timeout_us[N_SIDE],
+    input  logic        [       N_SIDE-1:0] cfg_regs_link_up,
+    input  logic        [       N_SIDE-1:0] err_regs_down
+);
+
+  localparam logic [31:0] CAPS_VALUE = 32'((N_WIN << CAPS_N_WIN_LSB) | ($clog2(
+      N_LUT
+  ) << CAPS_LUT_LOG2_LSB) | ($clog2(
+      N_TAG
+  ) << CAPS_TAG_LOG2_LSB) | ($clog2(
+      N_LOCK
+  ) << CAPS_LOCK_LOG2_LSB) | (($clog2(
+      SYNC_KIB
+  ) - CAPS_SYNC_LOG2_BIAS) << CAPS_SYNC_LOG2_LSB));
+
+  localparam logic [REG_PAIR_W-1:0] PAIR_ID = REG_PAIR_W'(REG_ID >> 3);
+  localparam logic [REG_PAIR_W-1:0] PAIR_STATUS = REG_PAIR_W'(REG_STATUS >> 3);
+  localparam logic [REG_PAIR_W-1:0] PAIR_CPL_TIMEOUT = REG_PAIR_W'(REG_CPL_TIMEOUT >> 3);
+  localparam logic [3:0] ERR_BLOCK = REG_ERR_STATUS[15:12];
+
+  // Parameter ranges the capability fields can hold
+  if (N_WIN >= (1 << CAPS_FIELD_W)) begin : g_bad_n_win
+    $error("N_WIN does not fit CAPS");
+  end
+  if (SYNC_KIB < (1 << CAPS_SYNC_LOG2_BIAS)) begin : g_bad_sync
+    $error("SYNC_KIB below the CAPS encoding");
+  end
+
+  for (genvar side = 0; side < N_SIDE; side++) begin : g_side
+    localparam int unsigned PEER = N_SIDE - 1 - side;
+
+    // Local posted FIFO head
+    local_post_t                  head;
+    logic        [REG_PAIR_W-1:0] head_pair;
+    logic                         head_wide;
+    logic                         head_reg;
+    logic                         head_err;
+    row_t                         last_row;
+    logic        [REG_DATA_W-1:0] head_data;
+    logic        [REG_DATA_W-1:0] bus_data;
+    logic                         bus_busy;
+    logic                         row_pop_0;
+    logic                         row_pop_1;
+    logic                         head_done;
+
+    assign head = oq_regs_post[side];
+    assign head_pair = head.hdr.addr[REG_ADDR_W-1:3];
+    assign head_wide = (length_dw(head.hdr.length) == 11'd2);
+    assign head_reg = (head.dest == DEST_REG);
+    assign head_err = head_reg && (head.hdr.addr[15:12] == ERR_BLOCK);
+
+    // A read owns the bus this cycle, so an error-unit write waits
+    assign bus_busy = head_err && lcq_regs_rd_valid[side];
+
+    assign row_pop_0 = oq_regs_post_valid[side] && oq_regs_row_valid[side][0] && !bus_busy;
+    assign row_pop_1 = row_pop_0 && oq_regs_row_valid[side][1] && !oq_regs_row_last[side][0];
+    assign head_done = (row_pop_0 && oq_regs_row_last[side][0]) ||
+        (row_pop_1 && oq_regs_row_last[side][1]);
+
+    assign regs_oq_row_pop[side] = {row_pop_1, row_pop_0};
+    assign regs_oq_post_ready[side] = head_done;
+
+    // Register data of the write, low dword at the lower address
+    assign last_row  = (row_pop_1 && oq_regs_row_last[side][1]) ? oq_regs_row[side][1] :
+        oq_regs_row[side][0];
+    assign head_data = last_row[{head.hdr.addr[5:3], 6'd0}+:REG_DATA_W];
+    assign bus_data = (!head_wide && head.hdr.addr[2]) ? {32'd0, head_data[63:32]} : head_data;
+
+    // Completion timeout, where zero reads back as written and acts as one
+    logic [CPL_TIMEOUT_W-1:0] timeout_q;
+    logic                     timeout_write;
+    logic [CPL_TIMEOUT_W-1:0] timeout_data;
+
+    // A register write holds one row, and only error-unit writes wait for the bus
+    assign timeout_write = oq_regs_post_valid[side] && oq_regs_row_valid[side][0] &&
+        oq_regs_row_last[side][0] && head_reg && (head_pair == PAIR_CPL_TIMEOUT) &&
+        (head_wide || !head.hdr.addr[2]);
+    assign timeout_data = head_data[CPL_TIMEOUT_W-1:0];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        timeout_q <= CPL_TIMEOUT_RESET_US;
+      end else if (timeout_write) begin
+        timeout_q <= timeout_data;
+      end
+    end
+
+    assign regs_trk_timeout_us[side] = (timeout_q == '0) ? CPL_TIMEOUT_W'(1) : timeout_q;
+
+    // Read pipeline: bus, owner answer, merge
+    logic                  rd_valid_1;
+    logic [REG_ADDR_W-1:0] rd_addr_1;
+    logic                  rd_wide_1;
+    logic                  rd_valid_2;
+    logic [REG_DATA_W-1:0] local_data_2;
+    logic [REG_DATA_W-1:0] local_pair;
+    logic [REG_DATA_W-1:0] local_data;
+    logic [          31:0] status_dword;
+    logic                  err_write_1;
+    logic [REG_ADDR_W-1:0] err_addr_1;
+    logic                  err_wide_1;
+    logic [REG_DATA_W-1:0] err_data_1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rd_valid_1 <= 1'b0;
+        err_write_1 <= 1'b0;
+        rd_valid_2 <= 1'b0;
+        regs_oq_post_done[side] <= 1'b0;
+      end else begin
+        rd_valid_1 <= lcq_regs_rd_valid[side];
+        err_write_1 <= head_done && head_err;
+        rd_valid_2 <= rd_valid_1;
+        regs_oq_post_done[side] <= head_done;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lcq_regs_rd_valid[side]) begin
+        rd_addr_1 <= lcq_regs_rd_addr[side];
+        rd_wide_1 <= lcq_regs_rd_wide[side];
+      end
+      if (head_done && head_err) begin
+        err_addr_1 <= head.hdr.addr[REG_ADDR_W-1:0];
+        err_wide_1 <= head_wide;
+        err_data_1 <= bus_data;
+      end
+    end
+
+    always_comb begin
+      regs_xl_req[side]       = '0;
+      regs_xl_req[side].valid = rd_valid_1;
+      regs_xl_req[side].wide  = rd_wide_1;
+      regs_xl_req[side].addr  = rd_addr_1;
+      regs_trk_req[side]      = regs_xl_req[side];
+      regs_err_req[side]      = regs_xl_req[side];
+      if (err_write_1) begin
+        regs_err_req[side].valid = 1'b1;
+        regs_err_req[side].write = 1'b1;
+        regs_err_req[side].wide  = err_wide_1;
+        regs_err_req[side].addr  = err_addr_1;
+        regs_err_req[side].wdata = err_data_1;
+      end
+    end
+
+    // Registers served here
+    always_comb begin
+      status_dword = '0;
+      status_dword[STATUS_LINK_UP_BIT] = cfg_regs_link_up[side];
+      status_dword[STATUS_PEER_LINK_UP_BIT] = cfg_regs_link_up[PEER];
+      status_dword[STATUS_DOWN_BIT] = err_regs_down[side];
+      status_dword[STATUS_PEER_DOWN_BIT] = err_regs_down[PEER];
+    end
+
+    always_comb begin
+      case (rd_addr_1[REG_ADDR_W-1:3])
+        PAIR_ID: local_pair = {CAPS_VALUE, EDY_ID_VALUE};
+        PAIR_STATUS: local_pair = {status_dword, 32'd0};
+        PAIR_CPL_TIMEOUT: local_pair = {32'd0, 32'(timeout_q)};
+        default: local_pair = '0;
+      endcase
+      if (rd_wide_1) local_data = local_pair;
+      else local_data = {32'd0, rd_addr_1[2] ? local_pair[63:32] : local_pair[31:0]};
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_valid_1) local_data_2 <= local_data;
+    end
+
+    // Owners answer zero outside their registers
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        regs_lcq_rd_valid[side] <= 1'b0;
+      end else begin
+        regs_lcq_rd_valid[side] <= rd_valid_2;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_valid_2) begin
+        regs_lcq_rd_data[side] <= local_data_2 | xl_regs_rdata[side] | err_regs_rdata[side] |
+            trk_regs_rdata[side];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/regs/edy_regs_pkg.sv
+rtl/regs/edy_err.sv
+rtl/regs/edy_regfile.sv

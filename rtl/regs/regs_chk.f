@@ -1,0 +1,2 @@
+rtl/bind/edy_err_chk.sv
+rtl/bind/edy_regfile_chk.sv
