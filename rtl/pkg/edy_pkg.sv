@@ -52,9 +52,10 @@ package edy_pkg;
   // wraps within the longest life of a request
   localparam int unsigned SEQ_W = 32;
 
-  // Completion timeout ages: a tick is one eighth of the period
+  // Completion timeout ages: a tick is one eighth of the period, and a request
+  // expires at its ninth tick so that it never ends before the full period
   localparam int unsigned AGE_W = 4;
-  localparam logic [AGE_W-1:0] AGE_EXPIRED = AGE_W'(8);
+  localparam logic [AGE_W-1:0] AGE_EXPIRED = AGE_W'(9);
 
   // Register bus
   localparam int unsigned REG_ADDR_W = 16;

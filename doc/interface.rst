@@ -1,0 +1,742 @@
+==============================
+Edayur-NTB interface
+==============================
+
+Edayur-NTB joins two PCIe hosts back to back. Each host sees the bridge as an
+ordinary endpoint behind its own PCIe controller, called side A and side B. A
+request that hits a translation window on one side is issued again by the
+bridge, as a requester, on the other side. Requests to the bridge's own
+registers and synchronization memory are completed inside the bridge.
+
+This page gives everything that can be seen at the ports and in the
+registers. It is the reference for the testbench and its model.
+
+Clock and reset
+===============
+
+The bridge and both controllers' transaction layers run on one clock ``clk``
+at 533 MHz (1.876 ns). ``rst_n`` is an active-low asynchronous reset with a
+synchronous release. The block has a single reset domain, so there is no
+partial reset: the controllers are reset or not reset together with it.
+
+Reset clears every queue, table, counter and register to the reset values
+below, disables every window and holds ``edy_ctlX_rx_init_done`` low. While
+``rst_n`` is low, and until ``init_done`` rises, the bridge accepts nothing:
+the controller must send no RX beat, and ``edy_ctlX_tx_valid`` and
+``edy_ctlX_msix_valid`` stay low. ``init_done`` rises a few cycles after the
+release of reset and stays high until the next reset. An RX beat in the first
+cycle in which ``init_done`` is high is accepted normally.
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - ``N_WIN``
+     - 8
+     - 2 to 8
+     - direct windows per side
+   * - ``N_LUT``
+     - 128
+     - 16 to 256
+     - segments of the lookup window per side
+   * - ``N_TAG``
+     - 256
+     - 32 to 512
+     - tags per request path (tags of 256 and above need 10-bit tags)
+   * - ``N_LOCK``
+     - 32
+     - 8 to 64
+     - lock-table entries per request path
+   * - ``SYNC_KIB``
+     - 128
+     - 16 to 256
+     - synchronization memory size in KiB
+   * - ``BAR2_LOG2``
+     - 36
+     - 24 to 48
+     - log2 of the BAR2 size in bytes
+
+Ports
+=====
+
+Each side has the same group of ports. Signals from controller X to the
+bridge are named ``ctlX_edy_...`` and signals from the bridge to controller X
+are named ``edy_ctlX_...`` (X is ``a`` or ``b``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``ctlX_edy_rx_valid``
+     - in
+     - 1
+     - RX beat valid. There is no ready.
+   * - ``ctlX_edy_rx_data``
+     - in
+     - 512
+     - RX beat
+   * - ``ctlX_edy_rx_sop``
+     - in
+     - 2
+     - a TLP starts at dword 0 (bit 0) or dword 8 (bit 1)
+   * - ``ctlX_edy_rx_eop``
+     - in
+     - 2
+     - a TLP ends in segment 0 or 1
+   * - ``ctlX_edy_rx_eop_dw``
+     - in
+     - 2 x 3
+     - last dword of the TLP ending in the segment, 0 to 7 within it
+   * - ``ctlX_edy_rx_bar``
+     - in
+     - 2 x 3
+     - BAR hit of a request starting in the segment (0, 2 or 4; 7 for none)
+   * - ``ctlX_edy_rx_err``
+     - in
+     - 2
+     - with ``eop``: the controller found the TLP bad, discard it
+   * - ``edy_ctlX_rx_init_done``
+     - out
+     - 1
+     - the advertised credits are valid and RX may start
+   * - ``edy_ctlX_rx_ph_init``, ``_nph_init``
+     - out
+     - 8
+     - advertised posted and non-posted header credits (64, 64)
+   * - ``edy_ctlX_rx_pd_init``, ``_npd_init``
+     - out
+     - 12
+     - advertised posted and non-posted data credits (1024, 128)
+   * - ``edy_ctlX_rx_ph_return``, ``_nph_return``
+     - out
+     - 2
+     - header credits freed in this cycle
+   * - ``edy_ctlX_rx_pd_return``, ``_npd_return``
+     - out
+     - 10
+     - data credits freed in this cycle
+   * - ``edy_ctlX_tx_valid``
+     - out
+     - 1
+     - TX beat valid
+   * - ``ctlX_edy_tx_ready``
+     - in
+     - 1
+     - the beat is taken when valid and ready are both high
+   * - ``edy_ctlX_tx_data``
+     - out
+     - 512
+     - TX beat
+   * - ``edy_ctlX_tx_sop``, ``_eop``
+     - out
+     - 2
+     - as on RX
+   * - ``edy_ctlX_tx_eop_dw``
+     - out
+     - 2 x 3
+     - as on RX
+   * - ``edy_ctlX_tx_nullify``
+     - out
+     - 2
+     - with ``eop``: the controller must discard this TLP
+   * - ``ctlX_edy_tx_ph_limit``, ``_nph_limit``, ``_cplh_limit``
+     - in
+     - 8
+     - header credit limits of the link partner (cumulative, modulo 256)
+   * - ``ctlX_edy_tx_pd_limit``, ``_npd_limit``, ``_cpld_limit``
+     - in
+     - 12
+     - data credit limits (cumulative, modulo 4096)
+   * - ``ctlX_edy_tx_ph_inf`` to ``_cpld_inf``
+     - in
+     - 1 each
+     - the class is advertised infinite
+   * - ``ctlX_edy_cfg_link_up``
+     - in
+     - 1
+     - the link of this side is up
+   * - ``ctlX_edy_cfg_bus_master_en``
+     - in
+     - 1
+     - Bus Master Enable of the bridge's function on this side
+   * - ``ctlX_edy_cfg_bdf``
+     - in
+     - 16
+     - the bridge's bus, device and function number on this side
+   * - ``ctlX_edy_cfg_max_payload``
+     - in
+     - 3
+     - Max_Payload_Size (128 << code bytes)
+   * - ``ctlX_edy_cfg_max_read_req``
+     - in
+     - 3
+     - Max_Read_Request_Size (128 << code bytes)
+   * - ``ctlX_edy_cfg_rcb_128``
+     - in
+     - 1
+     - Read Completion Boundary is 128 bytes (else 64)
+   * - ``ctlX_edy_cfg_ext_tag_en``
+     - in
+     - 1
+     - 10-bit Tag Requester Enable
+   * - ``ctlX_edy_cfg_atomic_req_en``
+     - in
+     - 1
+     - AtomicOp Requester Enable
+   * - ``edy_ctlX_msix_valid``
+     - out
+     - 1
+     - MSI-X request
+   * - ``ctlX_edy_msix_ready``
+     - in
+     - 1
+     - the request is taken when valid and ready are both high
+   * - ``edy_ctlX_msix_vector``
+     - out
+     - 11
+     - vector number
+
+The configuration inputs may change at any time. A change of
+``max_payload``, ``max_read_req`` or ``rcb_128`` applies to TLPs that start
+after it.
+
+Stream format
+=============
+
+Both streams carry 512-bit beats of 16 dwords. Dword ``i`` sits in bits
+``[32i+31:32i]``. The beat has two segments of eight dwords, and a TLP starts
+only at dword 0 or dword 8, so a beat carries at most two TLP starts and a
+segment carries at most one start and one end. ``valid`` may drop between
+the beats of one TLP.
+
+Header dwords are the PCIe header dwords as 32-bit values, with Fmt in bits
+31 to 29 of dword 0 (the first byte on the wire is in bits 31 to 24). The
+payload follows the header without a gap, in wire byte order, and
+little-endian in the stream: payload byte ``k`` is stream byte
+``payload_start + k``, and stream byte ``j`` is in bits ``[8j+7:8j]``. For
+example, a 3DW write starting at dword 8 carries payload byte 0 in bits
+``[359:352]``. A TLP with the TD bit set carries its ECRC dword after the
+payload. The controller checks LCRC and ECRC, and the bridge drops the digest
+and forwards with TD clear.
+
+The bridge takes the boundaries of a TLP from ``sop`` and ``eop`` alone. A
+length field that disagrees with them makes the TLP malformed but never
+shifts the next TLP. A ``sop`` while a TLP is still open ends the open TLP as
+malformed.
+
+Receive credits
+---------------
+
+The bridge advertises 64 posted headers, 1024 posted data credits, 64
+non-posted headers and 128 non-posted data credits on each side, and
+infinite completion credits. It returns the credits of every TLP it receives,
+including malformed TLPs and TLPs marked ``err``, by the class and length
+field of its header: posted for memory writes and messages, non-posted for
+every other request, data credits ``ceil(length / 4)`` for a TLP with data.
+Credits are returned when the TLP leaves its queue or is dropped, at most
+once. ``ph_return`` and the other return outputs give the number freed in
+that cycle, and the controller adds them to its limits. A controller that
+sends beyond its credits breaks the contract and the bridge may lose data.
+
+Transmit credits and ready
+--------------------------
+
+The bridge consumes transmit credits by the PCIe flow-control rules. It sends
+a TLP of class C only when ``(limit - (consumed + needed)) mod 2^W <= 2^(W-1)``
+for both header and data credits of C, or the class is infinite. The
+consumed counters start at zero after reset and are held at zero while
+``link_up`` is low, because flow control starts again when the link returns.
+A beat is held stable while
+``valid`` is high and ``ready`` low.
+
+A TLP that the bridge has begun and that proves bad at its end (a cut-through
+write whose source was bad) leaves with ``nullify`` set on its last beat, and
+the controller must discard it. Nullified TLPs still consume credits at the
+bridge, so the controller must return them.
+
+While ``ctlX_edy_cfg_link_up`` is low the controller must keep
+``ctlX_edy_tx_ready`` high and discard what it receives. The bridge starts no
+new TLP toward a side whose link is down and ends an open one at once with
+``nullify``.
+
+MSI-X
+-----
+
+The controller owns the MSI-X table, its masking and the Pending Bit Array.
+It must send the MSI-X message only after every TLP that it took on TX before
+the request. The bridge raises a request only after every earlier write that
+the request could reveal has been sent on that side. MSI-X requests come from
+the doorbell unit, which is not built yet, so ``edy_ctlX_msix_valid`` stays
+low in this release.
+
+BAR map
+=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - BAR
+     - Size
+     - Content
+   * - BAR0/1, 64-bit
+     - 64 KiB
+     - registers of this side
+   * - BAR2/3, 64-bit prefetchable
+     - ``2^BAR2_LOG2`` (64 GiB)
+     - lower half: the direct windows; upper half: the lookup window
+   * - BAR4/5, 64-bit
+     - ``SYNC_KIB`` KiB
+     - synchronization memory, shared by both sides
+
+The controller decodes the BARs and reports the hit on ``rx_bar``. The bridge
+takes the offset inside the BAR from the low address bits, using the BAR
+sizes above.
+
+Translation
+===========
+
+Direct windows
+--------------
+
+Each side has ``N_WIN`` direct windows placed by software in the lower half of
+BAR2. A window has a power-of-two size of 4 KiB or more, a base offset inside
+BAR2 aligned to its size, and a translated base aligned to its size. A request
+hits window ``w`` when the window is enabled and both the first and the last
+dword of the request's extent lie inside it. When several windows hit, the
+lowest index wins. The translated address is the translated base with its low
+``size`` bits replaced by those of the offset, so a 1 GiB window at BAR2
+offset 0x4000_0000 translated to 0x8_0000_0000 sends a store at offset
+0x4000_0200 to 0x8_0000_0200.
+
+The extent of a memory request is its length. The extent of an AtomicOp is its
+operand size, which for CAS is half the payload, so a CAS-128 in the last 16
+bytes of a window is inside it.
+
+Lookup window and requester IDs
+-------------------------------
+
+The upper half of BAR2 is split into ``N_LUT`` equal segments. Entry ``i`` of
+the lookup table holds a valid bit, a fabric-only bit and the translated base
+of segment ``i``, aligned to the segment size. A request must lie wholly inside
+one segment whose entry is valid. The translated address is the entry's base
+plus the offset inside the segment. With the default 64 GiB BAR2 and 128
+entries, a segment is 256 MiB, so a store at BAR2 offset 0x8_1000_0040 uses
+entry 1 and goes to that entry's base plus 0x40.
+
+When ``CTRL.RID_CHECK_EN`` is set, a BAR2 request whose requester ID matches
+no valid entry of the 64-entry requester-ID table is rejected. BAR0 and BAR4
+requests are never checked, so software can always reach the registers.
+
+Writes to translation state
+---------------------------
+
+Writes to ``CTRL``, the window registers, the lookup entries and the
+requester-ID table take effect in arrival order with every other TLP of the
+same side. A TLP that arrives after the write, even in the second segment of
+the same beat, is translated with the new state, and a TLP that arrived before
+it is translated with the old state. A store that follows the set-up of its
+window is therefore never dropped or misdirected, and disabling a window
+affects exactly the TLPs that arrive after the write. Requests already past
+translation finish normally, and the in-flight count of the window tells
+software when they are gone.
+
+Classification and errors
+=========================
+
+Every TLP received on a side gets one outcome. The first matching row applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Posted request
+     - Non-posted request
+     - Logged as
+   * - bad at its end: length against payload, ``err`` from the controller, link down in mid-TLP
+     - dropped
+     - dropped, no completion
+     - malformed, RX discard, link down
+   * - malformed header: reserved Fmt/Type, TLP prefix, byte-enable rules, payload over Max_Payload_Size, 4 KiB crossing of the extent, AtomicOp operand size or alignment
+     - dropped
+     - dropped, no completion
+     - malformed
+   * - message
+     - dropped
+     - (none)
+     - unsupported
+   * - I/O, configuration or locked read
+     - (none)
+     - Unsupported Request
+     - unsupported
+   * - BAR0 access other than one dword with all bytes enabled, or two dwords 8-byte aligned with all bytes enabled; AtomicOp to BAR0
+     - dropped
+     - Unsupported Request
+     - unsupported
+   * - poisoned, to BAR0 or BAR4
+     - dropped
+     - Unsupported Request
+     - poisoned
+   * - BAR2 outside every window, lookup entry invalid, or no BAR hit
+     - dropped
+     - Unsupported Request
+     - unsupported
+   * - requester ID unknown while the check is enabled
+     - dropped
+     - Unsupported Request
+     - unknown requester ID
+   * - far side link down, Bus Master Enable of the far side clear, or far side in its down state
+     - dropped
+     - Completer Abort
+     - peer down
+   * - AtomicOp through a window (atomic engine not built in this release)
+     - (none)
+     - Unsupported Request
+     - unsupported
+   * - poisoned, through a window
+     - forwarded poisoned
+     - Unsupported Request
+     - poisoned
+   * - through a window
+     - forwarded
+     - forwarded
+     - (none)
+   * - BAR0 register access
+     - register written
+     - register read
+     - (none)
+   * - BAR4 (synchronization memory not built in this release)
+     - dropped
+     - Unsupported Request
+     - unsupported
+
+A completion received from a host is checked against the request the bridge
+issued with its tag. A completion whose tag is not outstanding, or whose
+requester ID is not the bridge's own on that side, is dropped and logged as an
+unexpected completion. A completion on an outstanding tag whose byte count,
+lower address, length or split point disagrees with the request is dropped,
+logged as a bad completion, and ends that request with Completer Abort. A
+completion with status UR, CA or CRS ends the request with that status (CRS as
+UR) for its remaining bytes, and the status completion keeps its place
+behind earlier posted writes. Later completions of that request are dropped.
+
+Completions made by the bridge
+------------------------------
+
+A completion for a register read carries the read data, the bridge's own
+bus/device/function on that side as completer ID, the requester ID, tag,
+traffic class and attributes of the request, a byte count equal to the
+number of bytes read and the request's lower address. An Unsupported Request
+or Completer Abort completion carries no data. For a memory read its byte
+count is the read's byte count and its lower address is the read's lower
+address. For any other request its byte count is 4 and its lower address 0.
+
+Forwarded requests
+==================
+
+A forwarded posted write keeps its attributes, traffic class, byte enables
+and data, carries the bridge's own bus/device/function on the far side as
+requester ID, tag 0 and TD clear, and has its address translated. An address
+below 4 GiB is sent with a 3DW header, any other with a 4DW header. A write
+longer than the far side's Max_Payload_Size is split into pieces that do not
+cross a boundary of that size. A write that needs splitting is sent only when
+it has been received whole and good, so a bad write never reaches the far host
+in part. A write that needs no splitting may be sent before it has been
+received whole (cut-through), and is nullified if it proves bad.
+
+A forwarded read carries the bridge's own requester ID on the far side and a
+tag of the bridge. A read of at most the smaller of 512 bytes and the far
+side's Max_Read_Request_Size is forwarded whole, at any alignment, with one
+tag. A longer read is split into pieces of at most that size whose inner
+boundaries fall on 128-byte addresses, so every piece ends on a Read
+Completion Boundary and the completions toward the requester stay legal. For
+example, with a limit of 512 bytes a 1 KiB read at offset 0x40 becomes pieces
+of 448, 512 and 64 bytes. Tags of 256 and above are used only when the far
+side's 10-bit Tag Requester Enable is set.
+
+The completions of a forwarded read are returned to the requester in address
+order, with the requester's ID and tag, the bridge's own ID on the requester's
+side as completer ID, the byte count still to come for the whole read, and
+the lower address of the first byte of the piece. A piece is forwarded once
+it has been received whole. A piece larger than the requester side's
+Max_Payload_Size is split at its Read Completion Boundary. Poison is kept on
+the piece that carried it.
+
+Completion timeout
+------------------
+
+Every forwarded request times out after the period in ``CPL_TIMEOUT`` of the
+requester's side, counted from the moment the bridge accepted it, wherever it
+then waits. The timeout is checked in ticks of one eighth of the period, so
+a request ends between the period and nine eighths of it. A request that times
+out ends with Completer Abort for its remaining bytes and is logged on the
+side where the request was issued. Its tag is not reused until its late
+completions have all arrived, the far link has dropped, or a fixed quarantine
+of 2^27 to 2^28 cycles (252 ms to 504 ms, longer than any completion latency
+the bridge accepts) has passed, so a late completion can never reach a new
+request.
+
+Ordering
+========
+
+The bridge follows the PCIe passing rules between the traffic of one host and
+one direction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Later \\ earlier
+     - Posted
+     - Non-posted
+     - Completion
+   * - Posted
+     - in order
+     - passes
+     - passes
+   * - Non-posted
+     - waits
+     - may pass
+     - may pass
+   * - Completion
+     - waits
+     - passes
+     - may pass, in order within one request
+
+Posted writes toward one side leave in the order in which they were
+received, and a non-posted request, completion or MSI-X request toward that
+side leaves only after every posted write that was received before it and
+travels the same way. Posted writes never wait for non-posted requests,
+locks or completions. Completer Abort and Unsupported Request completions
+made by the bridge carry no data and may pass posted writes.
+
+Writes of one host to the bridge's own registers and synchronization memory
+are performed in order. A later read, atomic or crossing TLP of the same host
+waits until every earlier local write of that host has been performed, so a
+register read returns the value of every earlier register write from the
+same host, and a flag written to the far host after a local write cannot be
+seen before that local write has taken effect. Accesses of the two hosts to
+one register or one synchronization-memory word are each atomic, and their
+order is free.
+
+Link down
+=========
+
+When a side's ``link_up`` falls, the side enters its down state and the
+bridge contains it:
+
+* the parser ends a partial TLP of that side as bad, and a write that the
+  far egress has begun from it leaves with ``nullify``;
+* crossing posted writes queued toward the down side are dropped and their
+  credits returned;
+* requests toward the down side that are queued or outstanding complete with
+  Completer Abort toward their requester, sent ahead of other traffic, within
+  400 cycles even with a full tag table;
+* completions and MSI-X requests toward the down side are dropped;
+* requests of the down side's host that are still queued or outstanding
+  toward the far side finish or time out, but their completions are never
+  sent, even after the link returns;
+* traffic between the live side and the bridge's own BARs goes on.
+
+The side leaves its down state when the flush is complete and ``link_up``
+is high again. The event is logged as link down.
+
+Registers
+=========
+
+BAR0 of each side holds the registers below, at byte offsets. Registers are
+32 bits. A 64-bit access at an 8-byte-aligned offset reads or writes the two
+registers at the offset and the offset plus 4, the lower offset in the low
+dword. Reserved offsets read as zero and ignore writes. Register writes are
+posted and take effect in arrival order with the host's other TLPs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0xED70_0100
+     - block identifier and version
+   * - 0x0004
+     - ``CAPS``
+     - RO
+     - by parameters
+     - [3:0] ``N_WIN``, [11:8] log2 ``N_LUT``, [19:16] log2 ``N_TAG``, [27:24] log2 ``N_LOCK``, [31:28] log2 ``SYNC_KIB`` minus 4
+   * - 0x0008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``RID_CHECK_EN``
+   * - 0x000C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] link of this side up, [1] link of the far side up, [2] this side in its down state, [3] far side in its down state
+   * - 0x0010
+     - ``CPL_TIMEOUT``
+     - RW
+     - 50000
+     - [15:0] completion timeout of this host's requests in microseconds, 0 acts as 1
+   * - 0x0100 + 32w
+     - ``WIN_BASE_LO`` w
+     - RW
+     - 0
+     - [31:12] window offset inside BAR2, bits 31 to 12
+   * - 0x0104 + 32w
+     - ``WIN_BASE_HI`` w
+     - RW
+     - 0
+     - window offset bits 63 to 32 (bits at or above ``BAR2_LOG2 - 1`` must be zero)
+   * - 0x0108 + 32w
+     - ``WIN_XLAT_LO`` w
+     - RW
+     - 0
+     - [31:12] translated base bits 31 to 12
+   * - 0x010C + 32w
+     - ``WIN_XLAT_HI`` w
+     - RW
+     - 0
+     - translated base bits 63 to 32
+   * - 0x0110 + 32w
+     - ``WIN_CTRL`` w
+     - RW
+     - 0
+     - [0] enable, [1] fabric-only, [13:8] log2 size (12 to ``BAR2_LOG2 - 1``; other values never hit)
+   * - 0x0114 + 32w
+     - ``WIN_INFLIGHT`` w
+     - RO
+     - 0
+     - [15:0] non-posted requests through the window not yet completed toward the requester
+   * - 0x1000 + 8i
+     - ``LUT_LO`` i
+     - RW
+     - 0
+     - [0] valid, [1] fabric-only, [31:12] translated base bits 31 to 12
+   * - 0x1004 + 8i
+     - ``LUT_HI`` i
+     - RW
+     - 0
+     - translated base bits 63 to 32
+   * - 0x1800 + 4i
+     - ``RID`` i (64)
+     - RW
+     - 0
+     - [31] valid, [15:0] requester ID
+   * - 0x2000
+     - ``DB_RING``
+     - WO
+     - 
+     - writing 1 to bit ``n`` rings doorbell bit ``n`` of the far side
+   * - 0x2004
+     - ``DB_STATUS``
+     - RW1C
+     - 0
+     - doorbell bits rung by the far side
+   * - 0x2008
+     - ``DB_MASK``
+     - RW
+     - 0xFFFF_FFFF
+     - bit ``n`` set stops doorbell bit ``n`` from raising MSI-X vector ``n``
+   * - 0x2100 + 4i
+     - ``SPAD_OUT`` i (16)
+     - RW
+     - 0
+     - scratchpad written by this side
+   * - 0x2140 + 4i
+     - ``SPAD_IN`` i (16)
+     - RO
+     - 0
+     - the far side's ``SPAD_OUT`` i
+   * - 0x3000
+     - ``ERR_STATUS``
+     - RW1C
+     - 0
+     - bit ``t`` set: an error of type ``t`` was seen
+   * - 0x3004
+     - ``ERR_MASK``
+     - RW
+     - 0
+     - bit ``t`` set: type ``t`` raises no error MSI-X request
+   * - 0x3008
+     - ``ERR_FIRST``
+     - RO, W1 bit 31
+     - 0
+     - [31] the log holds an error, [3:0] its type; writing 1 to bit 31 empties the log
+   * - 0x3010 + 4d
+     - ``ERR_HDR_LOG`` d (4)
+     - RO
+     - 0
+     - header dword ``d`` of the first logged error
+   * - 0x3100 + 4t
+     - ``ERR_COUNT`` t
+     - RO, write clears
+     - 0
+     - number of errors of type ``t``, saturating at 2^32 - 1
+
+The doorbell and scratchpad registers belong to the doorbell unit, which is
+not built in this release. Until then they read as zero and ignore writes.
+
+Error types
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Name
+     - Logged when
+   * - 0
+     - malformed
+     - a TLP fails a format, length, payload size, 4 KiB or AtomicOp check
+   * - 1
+     - poisoned
+     - a poisoned request or completion is received
+   * - 2
+     - unsupported
+     - a request hits no window or BAR, has a bad register size, or is of an unsupported type
+   * - 3
+     - unknown requester ID
+     - a request fails the requester-ID check
+   * - 4
+     - peer down
+     - a crossing request finds the far side unable to take it
+   * - 5
+     - unexpected completion
+     - a completion matches no outstanding request
+   * - 6
+     - bad completion
+     - a completion disagrees with its request
+   * - 7
+     - completion timeout
+     - a request issued on this side times out
+   * - 8
+     - completion status
+     - a completion with status UR, CA or CRS is received
+   * - 9
+     - RX discard
+     - the controller marks a TLP with ``err``
+   * - 10
+     - link down
+     - the link of this side drops
+   * - 11
+     - completion overrun
+     - reserved
+
+The first error after the log is emptied stores its type and header in
+``ERR_FIRST`` and ``ERR_HDR_LOG``. Events of one cycle are logged in the
+order end-of-TLP checks, translation, then completion checks, lower slot
+first. The error MSI-X request is raised while any unmasked status bit is
+set.
