@@ -1,0 +1,78 @@
+# Open questions of the reference model
+
+The model follows the interface specification (Edayur-NTB interface). Where that text leaves a
+choice open, the model takes the reading below, and the tests avoid depending on the choice
+unless the entry says otherwise. Each entry names the section it concerns.
+
+## Classification and errors
+
+**Scope of the requester-ID check.** The table lists the unknown-requester row before the rows for
+register access and the synchronization memory, so a first-match reading would also reject a
+host's own register reads when its ID is missing from the table. We apply the check to BAR2
+requests only, because software that enables the check before filling the table would otherwise
+lock itself out. The tests always put the host's own ID in the table before enabling the check.
+
+**Scope of the far-side row.** The far-side row also comes before the register rows. We apply it
+to crossing requests only, as the text of error type 4 and the link-down section say.
+
+**Byte-enable rules.** The malformed row names "byte-enable rules" without listing them. The
+model takes the PCIe rules for memory requests: a 1 DW request has Last BE 0, a longer request
+has non-zero First and Last BE, and enabled bytes are contiguous except in a 1 DW request or a
+QW-aligned 2 DW request. AtomicOps are not checked. The error table test uses only the first two
+rules.
+
+**Credit class of a TLP prefix.** A TLP that starts with a prefix dword is counted by that dword
+(non-posted, no data for the prefixes the tests send).
+
+**Poisoned completions.** Error type 1 covers a poisoned completion, so the model logs one on the
+side where it arrives, and still forwards its data poisoned.
+
+**Reach of poison.** "Poison is kept on the piece that carried it" can mean the completion from the
+host or the bridge's piece of the read (one tag). The model requires EP on every completion that
+carries poisoned bytes and allows it on the other completions of the same piece, never beyond.
+
+**Late completions after a timeout.** A completion that arrives for a tag in quarantine is
+consumed. Whether it is also logged as an unexpected completion is not stated, so the model does
+not check the unexpected-completion status bit or counter once such a completion has arrived.
+
+**Link-down logging.** The link-down section logs the drop itself, and the table logs a TLP cut by
+the drop as "link down" too. The model checks that status bit 10 is set and does not check its
+counter, because one drop with an open TLP may count once or twice. For the same reason the model
+does not check the header log of a link-down event.
+
+**Header logged for a timeout.** The specification does not say which header a completion
+timeout stores (the host's request or the forwarded one). The model does not check the header
+log when a timeout was the first error.
+
+## Completions
+
+**Split points toward the requester.** A piece larger than the requester's Max_Payload_Size is
+split at its Read Completion Boundary, but not where. The model accepts a completion that ends on
+the requester's RCB or where a piece from the completer ended, never larger than the requester's
+max payload, in address order.
+
+**Byte count of an error completion after partial data.** When a completer returns UR after some
+data of the read was forwarded, the model expects the byte count of the bytes not yet sent at the
+moment the error completion leaves.
+
+**Zero-length reads.** A zero-length read through a window is forwarded as a zero-length read
+(1 DW, no bytes enabled), and the requester gets one dword with byte count 1. Its data is not
+checked.
+
+## Timing
+
+**Timeout in cycles.** One microsecond is taken as 533 cycles. A timed-out read must end between
+the period less 8 cycles and nine eighths of the period plus 64 cycles after the controller
+delivered its last dword.
+
+**Local completions and posted writes from the far host.** A register read completion must not
+pass a posted write toward the same host that the bridge received, from the far host, in an
+earlier cycle than the read. Writes received in the same cycle may go either way.
+
+## Flow control
+
+**Transmit credits after a link returns.** The test controller starts its credit limits again
+from the initial values when a link comes back, as after a new flow-control initialization. The
+specification says only that the consumed counters start at zero after reset. If the bridge
+keeps its consumed counters across a link drop, the two disagree. The link-down tests will show
+which reading the design takes.
