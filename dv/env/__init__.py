@@ -1,0 +1,1 @@
+"""Top-level testbench environment of the bridge"""

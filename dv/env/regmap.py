@@ -1,0 +1,71 @@
+"""BAR0 register map of one side"""
+
+REG_ID = 0x0000
+REG_CAPS = 0x0004
+REG_CTRL = 0x0008
+REG_STATUS = 0x000C
+REG_CPL_TIMEOUT = 0x0010
+
+REG_WIN_BASE = 0x0100
+REG_WIN_STRIDE = 32
+WIN_OFS_BASE_LO = 0x00
+WIN_OFS_BASE_HI = 0x04
+WIN_OFS_XLAT_LO = 0x08
+WIN_OFS_XLAT_HI = 0x0C
+WIN_OFS_CTRL = 0x10
+WIN_OFS_INFLIGHT = 0x14
+WIN_CTRL_ENABLE = 1 << 0
+WIN_CTRL_FABRIC_ONLY = 1 << 1
+
+REG_LUT_BASE = 0x1000
+REG_RID_BASE = 0x1800
+REG_DB_RING = 0x2000
+REG_DB_STATUS = 0x2004
+REG_DB_MASK = 0x2008
+REG_SPAD_OUT = 0x2100
+REG_SPAD_IN = 0x2140
+
+REG_ERR_STATUS = 0x3000
+REG_ERR_MASK = 0x3004
+REG_ERR_FIRST = 0x3008
+REG_ERR_HDR_LOG = 0x3010
+REG_ERR_COUNT = 0x3100
+
+ID_VALUE = 0xED70_0100
+CPL_TIMEOUT_RESET_US = 50000
+
+STATUS_OWN_LINK_UP = 1 << 0
+STATUS_PEER_LINK_UP = 1 << 1
+STATUS_OWN_DOWN = 1 << 2
+STATUS_PEER_DOWN = 1 << 3
+
+# error types: bit of ERR_STATUS and index of ERR_COUNT
+ERR_MALFORMED = 0
+ERR_POISONED = 1
+ERR_UNSUPPORTED = 2
+ERR_UNKNOWN_RID = 3
+ERR_PEER_DOWN = 4
+ERR_UNEXP_CPL = 5
+ERR_BAD_CPL = 6
+ERR_CPL_TIMEOUT = 7
+ERR_CPL_STATUS = 8
+ERR_RX_DISCARD = 9
+ERR_LINK_DOWN = 10
+ERR_CPL_OVERRUN = 11
+N_ERR_TYPE = 12
+
+# advertised RX credits of each side
+PH_ADV = 64
+PD_ADV = 1024
+NPH_ADV = 64
+NPD_ADV = 128
+
+
+def window_reg(index, offset):
+    return REG_WIN_BASE + REG_WIN_STRIDE * index + offset
+
+
+def caps_value(n_win, n_lut, n_tag, n_lock, sync_kib):
+    log2 = lambda value: value.bit_length() - 1
+    return (n_win | log2(n_lut) << 8 | log2(n_tag) << 16 | log2(n_lock) << 24
+            | (log2(sync_kib) - 4) << 28)

@@ -1,0 +1,262 @@
+#!/usr/bin/env python3
+"""Build the bridge for cocotb and run top-level test modules on Verilator or another simulator"""
+
+import argparse
+import os
+import re
+import shlex
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+DV = ROOT / "dv"
+TOP = "edy_ntb"
+PARAM_NAMES = ("N_WIN", "N_LUT", "N_TAG", "N_LOCK", "SYNC_KIB", "BAR2_LOG2")
+
+
+def expand(text):
+    env = dict(os.environ, EDY_ROOT=str(ROOT))
+    return re.sub(r"\$\{(\w+)\}|\$(\w+)", lambda m: env.get(m.group(1) or m.group(2), m.group(0)), text)
+
+
+def resolve(name, base):
+    path = Path(expand(name))
+    if path.is_absolute():
+        return path
+    for anchor in (ROOT, base):
+        if (anchor / path).exists():
+            return (anchor / path).resolve()
+    return (ROOT / path).resolve()
+
+
+def read_filelist(path, sources, includes, defines, seen=None):
+    """Flatten a .f list: sources, +incdir+ and +define+; nested -f and -F"""
+    seen = seen if seen is not None else set()
+    path = Path(path).resolve()
+    if path in seen:
+        return
+    seen.add(path)
+    if not path.exists():
+        raise SystemExit(f"missing file list {path}")
+    tokens = []
+    for line in path.read_text().splitlines():
+        line = re.sub(r"//.*|#.*", "", line).strip()
+        tokens += shlex.split(line)
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        index += 1
+        if token in ("-f", "-F"):
+            read_filelist(resolve(tokens[index], path.parent), sources, includes, defines, seen)
+            index += 1
+        elif token.startswith("+incdir+"):
+            includes += [resolve(item, path.parent) for item in token[8:].split("+") if item]
+        elif token.startswith("+define+"):
+            for item in token[8:].split("+"):
+                name, _, value = item.partition("=")
+                defines[name] = value or "1"
+        elif token.startswith("-"):
+            continue
+        else:
+            source = resolve(token, path.parent)
+            if not source.exists():
+                raise SystemExit(f"{path} names missing file {source}")
+            if source not in sources:
+                sources.append(source)
+
+
+def design_files(filelists, binds):
+    sources, includes, defines = [], [], {}
+    for filelist in filelists:
+        read_filelist(filelist, sources, includes, defines)
+    for pattern in filter(None, binds):
+        for checker in sorted(ROOT.glob(pattern)):
+            if checker.resolve() not in sources:
+                sources.append(checker.resolve())
+    return sources, includes, defines
+
+
+def parse_params(items):
+    params = {}
+    for item in items:
+        name, _, value = item.partition("=")
+        if name not in PARAM_NAMES:
+            raise SystemExit(f"unknown parameter {name}")
+        params[name] = int(value)
+    return params
+
+
+def test_env(params, results_dir):
+    env = {f"EDY_{name}": str(value) for name, value in params.items()}
+    env["EDY_RESULTS_DIR"] = str(results_dir)
+    return env
+
+
+def count_results(path):
+    """Tests and failures in a cocotb results file; a missing or empty file counts as failed"""
+    if not Path(path).exists():
+        return 0, 1
+    tests = failures = 0
+    for case in ElementTree.parse(path).iter("testcase"):
+        tests += 1
+        if case.find("failure") is not None or case.find("error") is not None:
+            failures += 1
+    return tests, max(failures, 0 if tests else 1)
+
+
+def python_path():
+    paths = [str(DV), str(DV / "tests")]
+    if os.environ.get("PYTHONPATH"):
+        paths.append(os.environ["PYTHONPATH"])
+    return os.pathsep.join(paths)
+
+
+# Verilator through cocotb's runner
+
+def verilator_build(args, params):
+    from cocotb_tools.runner import get_runner
+
+    sources, includes, defines = design_files(args.filelist, args.bind)
+    build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
+                  "--x-initial", "unique", "-O3", "--output-split", "20000"]
+    if args.coverage:
+        build_args += ["--coverage-line", "--coverage-user"]
+    if args.jobs:
+        build_args += ["-j", str(args.jobs)]
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[str(source) for source in sources],
+        includes=[str(include) for include in includes],
+        defines=defines,
+        hdl_toplevel=TOP,
+        parameters=params,
+        build_args=build_args,
+        build_dir=str(args.build_dir),
+        timescale=("1ns", "1ps"),
+        waves=args.waves,
+        always=args.always,
+    )
+    return runner
+
+
+def verilator_test(args, params, modules):
+    from cocotb_tools.runner import get_runner
+
+    sys.path[:0] = [str(DV), str(DV / "tests")]
+    runner = get_runner("verilator")
+    failed = 0
+    for module in modules:
+        results = args.build_dir / f"results_{module}.xml"
+        if results.exists():
+            results.unlink()
+        plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+        if args.coverage:
+            plusargs.append(f"+verilator+coverage+file+{args.build_dir}/coverage_{module}.dat")
+        try:
+            runner.test(
+                test_module=module,
+                hdl_toplevel=TOP,
+                hdl_toplevel_lang="verilog",
+                build_dir=str(args.build_dir),
+                test_dir=str(args.build_dir),
+                results_xml=str(results),
+                seed=args.seed,
+                extra_env=dict(test_env(params, args.build_dir), PYTHONPATH=python_path()),
+                test_args=plusargs,
+                testcase=args.testcase or None,
+                waves=args.waves,
+            )
+        except (SystemExit, RuntimeError) as exc:
+            print(f"{module}: simulator stopped: {exc}")
+        tests, failures = count_results(results)
+        failed += failures
+        print(f"{module}: {tests} tests, {failures} failed")
+    return failed
+
+
+# Any other simulator, from a command that the make include gives
+
+def external_test(args, params, modules):
+    sources, includes, defines = design_files(args.filelist, args.bind)
+    args.build_dir.mkdir(parents=True, exist_ok=True)
+    flat = args.build_dir / "design.f"
+    lines = [f"+incdir+{include}" for include in includes]
+    lines += [f"+define+{name}={value}" for name, value in defines.items()]
+    lines += [str(source) for source in sources]
+    flat.write_text("\n".join(lines) + "\n")
+    command = shlex.split(args.sim_cmd)
+    env = dict(os.environ)
+    for token in shlex.split(args.sim_env or ""):
+        name, _, value = token.partition("=")
+        env[name] = value
+    failed = 0
+    for module in modules:
+        results = args.build_dir / f"results_{module}.xml"
+        if results.exists():
+            results.unlink()
+        run_env = dict(env, **test_env(params, args.build_dir))
+        run_env.update({
+            "COCOTB_TEST_MODULES": module,
+            "COCOTB_TOPLEVEL": TOP,
+            "TOPLEVEL_LANG": "verilog",
+            "COCOTB_RANDOM_SEED": str(args.seed),
+            "COCOTB_RESULTS_FILE": str(results),
+            "PYTHONPATH": python_path(),
+        })
+        if args.testcase:
+            run_env["COCOTB_TEST_FILTER"] = args.testcase
+        full = command + ["-f", str(flat), "--top", TOP]
+        full += [f"-G{name}={value}" for name, value in params.items()]
+        print(" ".join(shlex.quote(part) for part in full), flush=True)
+        subprocess.run(full, env=run_env, cwd=args.build_dir, check=False)
+        tests, failures = count_results(results)
+        failed += failures
+        print(f"{module}: {tests} tests, {failures} failed")
+    return failed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("action", choices=("build", "test", "ext"))
+    parser.add_argument("modules", nargs="*", help="test modules under dv/tests")
+    parser.add_argument("--build-dir", type=Path, default=ROOT / "build" / "dv")
+    parser.add_argument("--filelist", action="append", default=None)
+    parser.add_argument("--bind", action="append", default=None,
+                        help="glob of bound checker files added to the build")
+    parser.add_argument("--param", action="append", default=[], help="NAME=VALUE")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--testcase", default="")
+    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--waves", action="store_true")
+    parser.add_argument("--always", action="store_true")
+    parser.add_argument("--jobs", type=int, default=0)
+    parser.add_argument("--sim-cmd", default=os.environ.get("SIM_COCOTB", ""))
+    parser.add_argument("--sim-env", default=os.environ.get("SIM_COCOTB_ENV", ""))
+    args = parser.parse_args()
+    # cocotb still reads COVERAGE as a request for Python coverage, and make exports it
+    os.environ.pop("COVERAGE", None)
+    args.filelist = args.filelist or [str(ROOT / "rtl" / "edy_ntb.f")]
+    args.bind = args.bind if args.bind is not None else ["rtl/bind/*.sv"]
+    args.build_dir = args.build_dir.resolve()
+    params = parse_params(args.param)
+
+    if args.action == "build":
+        verilator_build(args, params)
+        return 0
+    if not args.modules:
+        raise SystemExit("no test modules given")
+    if args.action == "test":
+        failed = verilator_test(args, params, args.modules)
+    else:
+        if not args.sim_cmd:
+            raise SystemExit("no simulator command: set SIM_COCOTB")
+        failed = external_test(args, params, args.modules)
+    if failed:
+        print(f"FAILED: {failed} test(s)")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
