@@ -71,9 +71,10 @@ head of that end queue, which is the TLP at the front of the row stream. A cross
 bad still goes out whole, and the egress nullifies it.
 
 The posted sequence number of a crossing write is given as it leaves the head (the count of
-crossing writes the egress has taken, plus one). ``oq_seq_count`` counts crossing writes as they
-arrive at the unit, including those of the current cycle, so a completion that translation
-delivers behind a write in the same beat is stamped after it.
+crossing writes the egress has taken, plus one). ``oq_seq_count`` is driven from registers and
+includes a crossing write from the cycle after it arrives. Every consumer takes its stamp at least
+one cycle after the item that must follow the write arrived, so a completion that translation
+delivers behind a write in the same beat is still stamped after it.
 
 Row count limit
 ~~~~~~~~~~~~~~~

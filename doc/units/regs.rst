@@ -52,8 +52,8 @@ encoded, stage B counts them per type and picks the first-error candidate, and t
 take the result in the cycle after, so an event shows in ``ERR_STATUS`` and ``ERR_COUNT`` three cycles
 after it arrives. Several events of one type in one cycle add up, and a count saturates at
 2^32 - 1. A 32-bit add does not fit the clock, so each count is kept as two 16-bit halves, and the
-upper half takes the carry of the lower one a cycle later. A read adds a pending carry back in,
-so the count read is exact in every cycle. Register writes from the bus are decoded in the cycle
+upper half takes the carry of the lower one a cycle later. The upper half also keeps its
+successor, so a read picks the value with a pending carry included and is exact in every cycle. Register writes from the bus are decoded in the cycle
 they arrive and applied in the next.
 
 .. list-table::

@@ -103,10 +103,12 @@ module edy_bank_queue #(
   assign write_base = queue_discard ? publish_ptr_q : write_ptr_q;
   assign discard_count = queue_discard ? unpublished_q : '0;
 
+  // Positions from both bases, so a discard only picks one of them
   always_comb begin
     push_count = '0;
     for (int i = 0; i < N_WRITE; i++) begin
-      push_pos[i] = ptr_add(write_base, COUNT_W'(i));
+      push_pos[i] = queue_discard ? ptr_add(publish_ptr_q, COUNT_W'(i)) :
+          ptr_add(write_ptr_q, COUNT_W'(i));
       push_count += COUNT_W'(queue_push[i]);
     end
   end

@@ -13,15 +13,41 @@ module edy_oq_counter
     input  logic       count_down,
     output seq_t       count_value,
     output seq_t       count_plus_one,
-    output seq_t       count_plus_two
+    output seq_t       count_plus_two,
+    output seq_t       count_minus_one
 );
 
   localparam int unsigned HIGH_W = SEQ_W - LOW_W;
+  localparam int unsigned CHUNK_W = 8;
+  localparam int unsigned N_CHUNK = (HIGH_W + CHUNK_W - 1) / CHUNK_W;
+
+  // Step of the upper part by one, in byte chunks whose carries come from
+  // wide AND terms rather than one long ripple
+  function automatic logic [HIGH_W-1:0] high_step(input logic [HIGH_W-1:0] value, input logic down);
+    logic [N_CHUNK*CHUNK_W-1:0] padded;
+    logic [N_CHUNK*CHUNK_W-1:0] result;
+    logic [        N_CHUNK-1:0] chunk_full;
+    logic                       chunk_carry;
+    padded = (N_CHUNK * CHUNK_W)'(down ? ~value : value);
+    for (int c = 0; c < N_CHUNK; c++) chunk_full[c] = &padded[c*CHUNK_W+:CHUNK_W];
+    for (int c = 0; c < N_CHUNK; c++) begin
+      chunk_carry = 1'b1;
+      for (int lower = 0; lower < c; lower++) chunk_carry &= chunk_full[lower];
+      result[c*CHUNK_W+:CHUNK_W] = padded[c*CHUNK_W+:CHUNK_W] + CHUNK_W'(chunk_carry);
+    end
+    return down ? ~HIGH_W'(result) : HIGH_W'(result);
+  endfunction
 
   logic [ LOW_W-1:0] low_q;
   logic [HIGH_W-1:0] high_q;
   logic [HIGH_W-1:0] high_up_q;
   logic [HIGH_W-1:0] high_down_q;
+  logic [HIGH_W-1:0] up_step_q;
+  logic [HIGH_W-1:0] down_step_q;
+  logic [HIGH_W-1:0] up_last_q;
+  logic [HIGH_W-1:0] down_last_q;
+  logic              carry_last_q;
+  logic              borrow_last_q;
   logic [ LOW_W-1:0] low_next;
   logic              low_top;
   logic              low_near_top;
@@ -54,7 +80,29 @@ module edy_oq_counter
     end
   end
 
-  // Upper part and its neighbours, kept exact by adders between registers
+  // Neighbour steps, added every cycle from the registers alone so that the
+  // late carry and borrow only pick finished values. A step is one cycle
+  // behind its neighbour, which matters only right after a wrap the other
+  // way, and then the neighbour's value of the cycle before is the answer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_step_q <= HIGH_W'(2);
+      down_step_q <= HIGH_W'(-2);
+      up_last_q <= HIGH_W'(1);
+      down_last_q <= '1;
+      carry_last_q <= 1'b0;
+      borrow_last_q <= 1'b0;
+    end else begin
+      up_step_q <= high_step(high_up_q, 1'b0);
+      down_step_q <= high_step(high_down_q, 1'b1);
+      up_last_q <= high_up_q;
+      down_last_q <= high_down_q;
+      carry_last_q <= carry;
+      borrow_last_q <= borrow;
+    end
+  end
+
+  // Upper part and its neighbours
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       high_q <= '0;
@@ -62,12 +110,12 @@ module edy_oq_counter
       high_down_q <= '1;
     end else if (carry) begin
       high_q <= high_up_q;
-      high_up_q <= high_up_q + 1'b1;
+      high_up_q <= borrow_last_q ? up_last_q : up_step_q;
       high_down_q <= high_q;
     end else if (borrow) begin
       high_q <= high_down_q;
       high_up_q <= high_q;
-      high_down_q <= high_down_q - 1'b1;
+      high_down_q <= carry_last_q ? down_last_q : down_step_q;
     end
   end
 
@@ -77,5 +125,6 @@ module edy_oq_counter
   assign count_value = {high_q, low_q};
   assign count_plus_one = {low_one[LOW_W] ? high_up_q : high_q, low_one[LOW_W-1:0]};
   assign count_plus_two = {low_two[LOW_W] ? high_up_q : high_q, low_two[LOW_W-1:0]};
+  assign count_minus_one = {low_bottom ? high_down_q : high_q, low_q - 1'b1};
 
 endmodule

@@ -77,7 +77,6 @@ module edy_oq_post_fifo
   logic     [            1:0]            row_last;
 
   tlp_end_t                              end_mem         [HDR_DEPTH];
-  logic     [  END_PTR_W-1:0]            end_write_q;
   logic     [  END_PTR_W-1:0]            end_read_q;
   logic     [END_COUNT_W-1:0]            end_count_q;
   tlp_end_t [            1:0]            end_head;
@@ -188,11 +187,32 @@ module edy_oq_post_fifo
       .queue_head_ptr(row_head_ptr)
   );
 
-  // Last-row flags beside the RAM
+  // Last-row flags beside the RAM. A flag is written a cycle after its row,
+  // to keep the pointer rewind of a discard off the flag decode, and a read
+  // takes a flag still waiting to be written first.
+  logic [3:0]                flag_push_q;
+  logic [3:0]                flag_last_q;
+  logic [3:0][ROW_PTR_W-1:0] flag_pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_push_q <= '0;
+    end else begin
+      flag_push_q <= fifo_row_push;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < 4; i++) begin
-      if (fifo_row_push[i]) begin
-        row_last_q[row_ptr_add(row_write_ptr, 2'(i))] <= fifo_row_wlast[i];
+      flag_pos_q[i]  <= row_ptr_add(row_write_ptr, 2'(i));
+      flag_last_q[i] <= fifo_row_wlast[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 4; i++) begin
+      if (flag_push_q[i]) begin
+        row_last_q[flag_pos_q[i]] <= flag_last_q[i];
       end
     end
   end
@@ -200,10 +220,23 @@ module edy_oq_post_fifo
   // POST_ROWS is not a power of two, so the reads are AND-OR muxes
   always_comb begin
     for (int j = 0; j < 2; j++) begin
+      logic [ROW_PTR_W-1:0] read_pos;
+      logic                 pending;
+      logic                 pending_last;
+      read_pos = row_ptr_add(row_head_ptr, 2'(j));
       row_last[j] = 1'b0;
       for (int r = 0; r < POST_ROWS; r++) begin
-        row_last[j] |= row_last_q[r] && (row_ptr_add(row_head_ptr, 2'(j)) == ROW_PTR_W'(r));
+        row_last[j] |= row_last_q[r] && (read_pos == ROW_PTR_W'(r));
       end
+      pending = 1'b0;
+      pending_last = 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        if (flag_push_q[i] && flag_pos_q[i] == read_pos) begin
+          pending = 1'b1;
+          pending_last = flag_last_q[i];
+        end
+      end
+      if (pending) row_last[j] = pending_last;
     end
   end
 
@@ -211,16 +244,22 @@ module edy_oq_post_fifo
   assign fifo_row_rdata = row_queue_rdata;
   assign fifo_row_last  = row_last;
 
-  // End queue, one entry per TLP with all rows written
+  // End queue, one entry per TLP with all rows written. The write position
+  // is kept one-hot, so the late pushes only gate ready-made entry selects.
+  logic [HDR_DEPTH-1:0] end_write_hot_q;
+  logic [HDR_DEPTH-1:0] end_write_hot_next;
+  logic [HDR_DEPTH-1:0] end_second_hot;
+
+  assign end_write_hot_next = {end_write_hot_q[HDR_DEPTH-2:0], end_write_hot_q[HDR_DEPTH-1]};
+  assign end_second_hot = fifo_end_push[0] ? end_write_hot_next : end_write_hot_q;
+
   always_ff @(posedge clk) begin
-    if (fifo_end_push[0]) begin
-      end_mem[end_write_q] <= '{bad: fifo_end_bad[0], credits: fifo_end_credits[0]};
-    end
-    if (fifo_end_push[1]) begin
-      end_mem[END_PTR_W'(end_write_q+END_PTR_W'(fifo_end_push[0]))] <= '{
-          bad: fifo_end_bad[1],
-          credits: fifo_end_credits[1]
-      };
+    for (int e = 0; e < HDR_DEPTH; e++) begin
+      if (fifo_end_push[1] && end_second_hot[e]) begin
+        end_mem[e] <= '{bad: fifo_end_bad[1], credits: fifo_end_credits[1]};
+      end else if (fifo_end_push[0] && end_write_hot_q[e]) begin
+        end_mem[e] <= '{bad: fifo_end_bad[0], credits: fifo_end_credits[0]};
+      end
     end
   end
 
@@ -230,11 +269,15 @@ module edy_oq_post_fifo
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_write_q <= '0;
-      end_read_q  <= '0;
+      end_write_hot_q <= HDR_DEPTH'(1);
+      end_read_q <= '0;
       end_count_q <= '0;
     end else begin
-      end_write_q <= END_PTR_W'(end_write_q + $countones(fifo_end_push));
+      if (fifo_end_push == 2'b11) begin
+        end_write_hot_q <= {end_write_hot_q[HDR_DEPTH-3:0], end_write_hot_q[HDR_DEPTH-1-:2]};
+      end else if (fifo_end_push != 2'b00) begin
+        end_write_hot_q <= end_write_hot_next;
+      end
       end_read_q <= END_PTR_W'(end_read_q + $countones(end_pop));
       end_count_q <= end_count_q + END_COUNT_W'($countones(
           fifo_end_push

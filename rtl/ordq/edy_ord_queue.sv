@@ -100,10 +100,14 @@ module edy_ord_queue
   seq_t                                                           local_enq_one;
   seq_t         [     N_SLOT-1:0]                                 slot_stamp;
   seq_t                                                           local_done;
+  logic         [            1:0]                                 start_count;
+  logic         [            1:0]                                 start_count_q;
+  logic                                                           flushed_q;
+  logic         [            2:0]                                 seq_step;
   seq_t                                                           seq_count;
   seq_t                                                           seq_count_one;
   seq_t                                                           seq_count_two;
-  logic         [            1:0]                                 start_count;
+  seq_t                                                           seq_count_less;
   seq_t                                                           post_seq;
   seq_t                                                           post_seq_one;
   seq_t                                                           post_seq_two;
@@ -152,7 +156,8 @@ module edy_ord_queue
       .count_down(1'b0),
       .count_value(local_enq),
       .count_plus_one(local_enq_one),
-      .count_plus_two()
+      .count_plus_two(),
+      .count_minus_one()
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -398,21 +403,40 @@ module edy_ord_queue
   // Counters
   assign start_count = 2'(cross_starts[0]) + 2'(cross_starts[1]);
 
+  // The crossing starts and flushes of a cycle are registered before they
+  // are counted, and the output adds them back by picking a look-ahead value
+  // of the counter. The count thus includes a write one cycle after it
+  // arrives, from flops alone. Every consumer stamps at least a cycle after
+  // the item that must follow the write arrived here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_count_q <= '0;
+      flushed_q <= 1'b0;
+    end else begin
+      start_count_q <= start_count;
+      flushed_q <= cross_hdr_flushed;
+    end
+  end
+
   edy_oq_counter u_seq_count (
       .clk(clk),
       .rst_n(rst_n),
-      .count_up(start_count),
-      .count_down(cross_hdr_flushed),
+      .count_up(start_count_q),
+      .count_down(flushed_q),
       .count_value(seq_count),
       .count_plus_one(seq_count_one),
-      .count_plus_two(seq_count_two)
+      .count_plus_two(seq_count_two),
+      .count_minus_one(seq_count_less)
   );
 
-  // Counted at the input, so a completion behind a write in the same beat sees it
+  // Net step of the registered starts and flush, from -1 to +2
+  assign seq_step = {start_count_q, flushed_q};
+
   always_comb begin
-    case (start_count)
-      2'd1: oq_seq_count = seq_count_one;
-      2'd2: oq_seq_count = seq_count_two;
+    case (seq_step)
+      3'b001: oq_seq_count = seq_count_less;
+      3'b010, 3'b101: oq_seq_count = seq_count_one;
+      3'b100: oq_seq_count = seq_count_two;
       default: oq_seq_count = seq_count;
     endcase
   end
@@ -439,7 +463,8 @@ module edy_ord_queue
       .count_down(1'b0),
       .count_value(local_done),
       .count_plus_one(),
-      .count_plus_two()
+      .count_plus_two(),
+      .count_minus_one()
   );
 
   edy_oq_counter u_post_taken (
@@ -449,7 +474,8 @@ module edy_ord_queue
       .count_down(1'b0),
       .count_value(),
       .count_plus_one(post_seq_one),
-      .count_plus_two(post_seq_two)
+      .count_plus_two(post_seq_two),
+      .count_minus_one()
   );
   // verilator lint_on PINCONNECTEMPTY
 

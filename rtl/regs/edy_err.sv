@@ -30,9 +30,7 @@ module edy_err
 
   localparam logic [REG_PAIR_W-1:0] PAIR_STATUS = REG_PAIR_W'(REG_ERR_STATUS >> 3);
   localparam logic [REG_PAIR_W-1:0] PAIR_FIRST = REG_PAIR_W'(REG_ERR_FIRST >> 3);
-  localparam logic [REG_PAIR_W-1:0] PAIR_HDR_LOG = REG_PAIR_W'(REG_ERR_HDR_LOG >> 3);
   localparam logic [REG_PAIR_W-1:0] PAIR_COUNT = REG_PAIR_W'(REG_ERR_COUNT >> 3);
-  localparam int unsigned COUNT_PAIRS = (N_ERR_TYPE * ERR_COUNT_STRIDE + 7) / 8;
 
   typedef enum logic [1:0] {
     SIDE_UP,
@@ -68,10 +66,10 @@ module edy_err
     source_evt[3*N_SLOT].hdr   = '0;
   end
 
-  // Stage A: events as they arrive, each header already encoded
-  logic      [N_SOURCE-1:0]                evt_valid_a;
-  err_type_e [N_SOURCE-1:0]                evt_typ_a;
-  logic      [N_SOURCE-1:0][HDR_LOG_W-1:0] evt_log_a;
+  // Stage A: events as they arrive
+  logic      [N_SOURCE-1:0] evt_valid_a;
+  err_type_e [N_SOURCE-1:0] evt_typ_a;
+  tlp_hdr_t  [N_SOURCE-1:0] evt_hdr_a;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,12 +79,12 @@ module edy_err
     end
   end
 
+  // Taken every cycle and qualified by evt_valid_a, so that no enable from
+  // the valid bits fans out over the header flops
   always_ff @(posedge clk) begin
     for (int unsigned s = 0; s < N_SOURCE; s++) begin
-      if (source_evt[s].valid) begin
-        evt_typ_a[s] <= source_evt[s].typ;
-        evt_log_a[s] <= hdr_encode(source_evt[s].hdr);
-      end
+      evt_typ_a[s] <= source_evt[s].typ;
+      evt_hdr_a[s] <= source_evt[s].hdr;
     end
   end
 
@@ -95,10 +93,10 @@ module edy_err
   logic      [N_ERR_TYPE-1:0][INC_W-1:0] type_inc_b;
   logic      [  N_SOURCE-1:0]            cand_pick;
   err_type_e                             cand_typ;
-  logic      [ HDR_LOG_W-1:0]            cand_log;
+  tlp_hdr_t                              cand_hdr;
   logic                                  cand_valid_b;
   err_type_e                             cand_typ_b;
-  logic      [ HDR_LOG_W-1:0]            cand_log_b;
+  tlp_hdr_t                              cand_hdr_b;
 
   always_comb begin
     for (int unsigned t = 0; t < N_ERR_TYPE; t++) begin
@@ -120,10 +118,10 @@ module edy_err
 
   always_comb begin
     cand_typ = ERR_MALFORMED;
-    cand_log = '0;
+    cand_hdr = '0;
     for (int unsigned s = 0; s < N_SOURCE; s++) begin
       if (cand_pick[s]) cand_typ = evt_typ_a[s];
-      cand_log = cand_log | ({HDR_LOG_W{cand_pick[s]}} & evt_log_a[s]);
+      cand_hdr = cand_hdr | ({$bits(tlp_hdr_t) {cand_pick[s]}} & evt_hdr_a[s]);
     end
   end
 
@@ -140,7 +138,7 @@ module edy_err
   always_ff @(posedge clk) begin
     if (evt_valid_a != '0) begin
       cand_typ_b <= cand_typ;
-      cand_log_b <= cand_log;
+      cand_hdr_b <= cand_hdr;
     end
   end
 
@@ -249,7 +247,7 @@ module edy_err
     end else if (first_capture) begin
       first_valid_q <= 1'b1;
       first_typ_q   <= cand_typ_b;
-      first_log_q   <= cand_log_b;
+      first_log_q   <= hdr_encode(cand_hdr_b);
     end else if (first_rearm) begin
       first_valid_q <= 1'b0;
       first_typ_q   <= ERR_MALFORMED;
@@ -262,13 +260,15 @@ module edy_err
 
   // Each count is kept as two halves. The low half adds this cycle's events
   // and the high half takes the carry one cycle later, because a 32-bit add
-  // does not fit the clock. A read adds a pending carry back in, so the count
-  // is exact in every cycle.
+  // does not fit the clock. The high half also keeps its successor, so a read
+  // that must add a pending carry back in only picks one of the two and the
+  // count is exact in every cycle.
   localparam int unsigned HALF_W = ERR_COUNT_W / 2;
 
   for (genvar t = 0; t < N_ERR_TYPE; t++) begin : g_count
     logic [HALF_W-1:0] low_q;
     logic [HALF_W-1:0] high_q;
+    logic [HALF_W-1:0] high_next_q;
     logic              carry_q;
     logic              saturated_q;
     logic [  HALF_W:0] low_sum;
@@ -281,22 +281,27 @@ module edy_err
       if (!rst_n) begin
         low_q       <= '0;
         high_q      <= '0;
+        high_next_q <= HALF_W'(1);
         carry_q     <= 1'b0;
         saturated_q <= 1'b0;
       end else if (count_clear[t]) begin
         low_q       <= HALF_W'(type_inc_b[t]);
         high_q      <= '0;
+        high_next_q <= HALF_W'(1);
         carry_q     <= 1'b0;
         saturated_q <= 1'b0;
       end else if (!saturated_q) begin
-        low_q       <= low_sum[HALF_W-1:0];
-        high_q      <= high_q + HALF_W'(carry_q);
-        carry_q     <= low_sum[HALF_W];
+        low_q <= low_sum[HALF_W-1:0];
+        carry_q <= low_sum[HALF_W];
         saturated_q <= overflow;
+        if (carry_q) begin
+          high_q      <= high_next_q;
+          high_next_q <= high_next_q + 1'b1;
+        end
       end
     end
 
-    assign count_q[t] = (saturated_q || overflow) ? '1 : {high_q + HALF_W'(carry_q), low_q};
+    assign count_q[t] = (saturated_q || overflow) ? '1 : {carry_q ? high_next_q : high_q, low_q};
   end
 
   // Down state
@@ -329,47 +334,62 @@ module edy_err
     end
   end
 
-  // Register reads
-  logic [REG_DATA_W-1:0] read_pair;
+  // Register reads. The log block and the count block each take a short
+  // index from the low address bits, and the block decode of the upper bits
+  // only gates the result, so no full-address compare drives the data muxes.
+  localparam int unsigned LOG_INDEX_W = 3;
+  localparam int unsigned COUNT_INDEX_W = 4;
+  localparam logic [REG_ADDR_W-1:0] LOG_BLOCK = REG_ERR_STATUS;
+  localparam logic [REG_ADDR_W-1:0] COUNT_BLOCK = REG_ERR_COUNT;
+  localparam int unsigned STATUS_INDEX = (int'(REG_ERR_STATUS) - int'(LOG_BLOCK)) / 4;
+  localparam int unsigned MASK_INDEX = (int'(REG_ERR_MASK) - int'(LOG_BLOCK)) / 4;
+  localparam int unsigned FIRST_INDEX = (int'(REG_ERR_FIRST) - int'(LOG_BLOCK)) / 4;
+  localparam int unsigned HDR_LOG_INDEX = (int'(REG_ERR_HDR_LOG) - int'(LOG_BLOCK)) / 4;
+
+  logic [(1<<LOG_INDEX_W)-1:0][31:0] log_value;
+  logic [(1<<COUNT_INDEX_W)-1:0][31:0] count_value;
+  logic [LOG_INDEX_W-1:0] log_index;
+  logic [COUNT_INDEX_W-1:0] count_index;
+  logic read_take;
+  logic read_upper;
+  logic log_hit;
+  logic count_hit;
+  logic [31:0] low_dword;
+  logic [31:0] high_dword;
   logic [REG_DATA_W-1:0] read_data;
-  logic [          31:0] first_dword;
-  logic [REG_PAIR_W-1:0] count_offset;
 
   always_comb begin
-    first_dword = '0;
-    first_dword[ERR_FIRST_VALID_BIT] = first_valid_q;
-    first_dword[ERR_FIRST_TYPE_W-1:0] = first_typ_q;
-  end
-
-  assign count_offset = req_pair - PAIR_COUNT;
-
-  always_comb begin
-    read_pair = '0;
-    if (req_pair == PAIR_STATUS) begin
-      read_pair = {32'(mask_q), 32'(status_q)};
-    end else if (req_pair == PAIR_FIRST) begin
-      read_pair = {32'd0, first_dword};
-    end else if (req_pair == PAIR_HDR_LOG) begin
-      read_pair = first_log_q[63:0];
-    end else if (req_pair == PAIR_HDR_LOG + REG_PAIR_W'(1)) begin
-      read_pair = first_log_q[127:64];
-    end else begin
-      for (int unsigned p = 0; p < COUNT_PAIRS; p++) begin
-        if (count_offset == REG_PAIR_W'(p)) begin
-          for (int unsigned h = 0; h < 2; h++) begin
-            if (2 * p + h < N_ERR_TYPE) read_pair[32*h+:32] = count_q[2*p+h];
-          end
-        end
-      end
+    log_value = '0;
+    log_value[STATUS_INDEX] = 32'(status_q);
+    log_value[MASK_INDEX] = 32'(mask_q);
+    log_value[FIRST_INDEX][ERR_FIRST_VALID_BIT] = first_valid_q;
+    log_value[FIRST_INDEX][ERR_FIRST_TYPE_W-1:0] = first_typ_q;
+    for (int unsigned i = 0; i < ERR_HDR_LOG_DWORDS; i++) begin
+      log_value[HDR_LOG_INDEX+i] = first_log_q[32*i+:32];
+    end
+    count_value = '0;
+    for (int unsigned t = 0; t < N_ERR_TYPE; t++) begin
+      count_value[t*ERR_COUNT_STRIDE/4] = count_q[t];
     end
   end
 
+  // A 32-bit read of the upper dword of a pair returns it in the low half
+  assign read_take = regs_err_req.valid && !regs_err_req.write;
+  assign read_upper = regs_err_req.addr[2] && !regs_err_req.wide;
+  assign log_index = {regs_err_req.addr[LOG_INDEX_W+1:3], read_upper};
+  assign count_index = {regs_err_req.addr[COUNT_INDEX_W+1:3], read_upper};
+  assign log_hit = read_take &&
+      (regs_err_req.addr[REG_ADDR_W-1:LOG_INDEX_W+2] == LOG_BLOCK[REG_ADDR_W-1:LOG_INDEX_W+2]);
+  assign count_hit = read_take &&
+      (regs_err_req.addr[REG_ADDR_W-1:COUNT_INDEX_W+2] ==
+       COUNT_BLOCK[REG_ADDR_W-1:COUNT_INDEX_W+2]);
+
   always_comb begin
-    read_data = '0;
-    if (regs_err_req.valid && !regs_err_req.write) begin
-      if (regs_err_req.wide) read_data = read_pair;
-      else read_data = {32'd0, regs_err_req.addr[2] ? read_pair[63:32] : read_pair[31:0]};
-    end
+    low_dword = ({32{log_hit}} & log_value[log_index]) |
+        ({32{count_hit}} & count_value[count_index]);
+    high_dword = ({32{log_hit}} & log_value[{log_index[LOG_INDEX_W-1:1], 1'b1}]) |
+        ({32{count_hit}} & count_value[{count_index[COUNT_INDEX_W-1:1], 1'b1}]);
+    read_data = {regs_err_req.wide ? high_dword : 32'd0, low_dword};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

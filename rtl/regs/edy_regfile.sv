@@ -72,7 +72,6 @@ module edy_regfile
     logic                         head_wide;
     logic                         head_reg;
     logic                         head_err;
-    row_t                         last_row;
     logic        [REG_DATA_W-1:0] head_data;
     logic        [REG_DATA_W-1:0] bus_data;
     logic                         bus_busy;
@@ -97,10 +96,9 @@ module edy_regfile
     assign regs_oq_row_pop[side] = {row_pop_1, row_pop_0};
     assign regs_oq_post_ready[side] = head_done;
 
-    // Register data of the write, low dword at the lower address
-    assign last_row  = (row_pop_1 && oq_regs_row_last[side][1]) ? oq_regs_row[side][1] :
-        oq_regs_row[side][0];
-    assign head_data = last_row[{head.hdr.addr[5:3], 6'd0}+:REG_DATA_W];
+    // Register data of the write, low dword at the lower address. A register
+    // write is one or two dwords within 8 bytes, so its only row is row 0.
+    assign head_data = oq_regs_row[side][0][{head.hdr.addr[5:3], 6'd0}+:REG_DATA_W];
     assign bus_data = (!head_wide && head.hdr.addr[2]) ? {32'd0, head_data[63:32]} : head_data;
 
     // Completion timeout, where zero reads back as written and acts as one
@@ -152,12 +150,14 @@ module edy_regfile
       end
     end
 
+    // The error write is captured from every valid head and qualified by
+    // err_write_1 alone, which keeps the pop decision off the data enables
     always_ff @(posedge clk) begin
       if (lcq_regs_rd_valid[side]) begin
         rd_addr_1 <= lcq_regs_rd_addr[side];
         rd_wide_1 <= lcq_regs_rd_wide[side];
       end
-      if (head_done && head_err) begin
+      if (oq_regs_post_valid[side]) begin
         err_addr_1 <= head.hdr.addr[REG_ADDR_W-1:0];
         err_wide_1 <= head_wide;
         err_data_1 <= bus_data;

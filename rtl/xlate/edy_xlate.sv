@@ -146,12 +146,15 @@ module edy_xlate
       end
     end
 
+    // The write values are taken every cycle, because the selects alone
+    // decide whether they are used and an enable from the write decode would
+    // fan out over every value bit
     always_ff @(posedge clk) begin
       if (rxp_xl_slot[lane].hdr_valid) begin
         info_s1[lane]  <= rxp_xl_slot[lane].info;
         carry_s1[lane] <= carry_in[lane];
       end
-      if (write_in[lane].valid) write_value_s1[lane] <= write_in[lane];
+      write_value_s1[lane] <= write_in[lane];
       if (rxp_xl_slot[lane].eop) eop_reason_s1[lane] <= rxp_xl_slot[lane].eop_reason;
       for (int unsigned r = 0; r < ROWS_PER_SLOT; r++) begin
         if (rxp_xl_slot[lane].row_valid[r]) row_s1[lane][r] <= rxp_xl_slot[lane].row[r];

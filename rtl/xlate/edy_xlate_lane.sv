@@ -76,17 +76,28 @@ module edy_xlate_lane
     end
   end
 
+  // Lowest window hit as a one-hot AND-OR, so the window fields pass one
+  // select level instead of a chain of N_WIN priority muxes
+  logic [N_WIN-1:0] win_first_s1;
+
+  always_comb begin
+    for (int unsigned w = 0; w < N_WIN; w++) begin
+      win_first_s1[w] = win_in_s1[w];
+      for (int unsigned lower = 0; lower < w; lower++) begin
+        if (win_in_s1[lower]) win_first_s1[w] = 1'b0;
+      end
+    end
+  end
+
   // Lowest window hit, lookup entry, requester ID, register size
   always_comb begin
     match_s1 = '0;
-    for (int w = N_WIN - 1; w >= 0; w--) begin
-      if (win_in_s1[w]) begin
-        match_s1.win_hit         = 1'b1;
-        match_s1.win_idx         = WIN_IDX_W'(w);
-        match_s1.win_xlat        = state_lane_win_s1[w].xlat;
-        match_s1.win_size        = state_lane_win_s1[w].size_log2;
-        match_s1.win_fabric_only = state_lane_win_s1[w].fabric_only;
-      end
+    match_s1.win_hit = (win_in_s1 != '0);
+    for (int unsigned w = 0; w < N_WIN; w++) begin
+      match_s1.win_idx |= {WIN_IDX_W{win_first_s1[w]}} & WIN_IDX_W'(w);
+      match_s1.win_xlat |= {HIGH_ADDR_W{win_first_s1[w]}} & state_lane_win_s1[w].xlat;
+      match_s1.win_size |= {WIN_CTRL_SIZE_W{win_first_s1[w]}} & state_lane_win_s1[w].size_log2;
+      match_s1.win_fabric_only |= win_first_s1[w] && state_lane_win_s1[w].fabric_only;
     end
     match_s1.upper_half = page_s1[PAGE_W-1];
     match_s1.lut_hit = state_lane_lut_s1.valid &&

@@ -216,68 +216,91 @@ module edy_xlate_state
     return dword;
   endfunction
 
-  logic       [REG_DATA_W-1:0] read_pair;
-  logic       [REG_DATA_W-1:0] read_data;
-  pair_t                       read_pair_addr;
-  logic       [    PAIR_W-1:0] win_offset;
-  logic       [     LUT_W-1:0] lut_index;
-  logic       [RID_PAIR_W-1:0] rid_index;
+  // The register blocks sit on boundaries of their own size, so each block
+  // is found by its upper address bits and indexed by the lower ones. The
+  // blocks are then ORed, with no compare chain or subtraction in front of
+  // the data muxes.
+  localparam int unsigned WIN_FIELD_W = $clog2(WIN_PAIR_STRIDE);
+  localparam int unsigned WIN_BLOCK_W = WIN_FIELD_W + WIN_IDX_W;
+
+  if (int'(PAIR_WIN_BASE) % (1 << WIN_BLOCK_W) != 0 || int'(PAIR_LUT_BASE) % N_LUT != 0 ||
+      int'(PAIR_RID_BASE) % RID_PAIRS != 0 || (1 << RID_PAIR_W) != RID_PAIRS) begin : g_bad_map
+    $error("translation register blocks are not aligned to their size");
+  end
+
+  logic       [ REG_DATA_W-1:0] read_pair;
+  logic       [ REG_DATA_W-1:0] read_data;
+  pair_t                        read_pair_addr;
+  logic       [  WIN_IDX_W-1:0] win_index;
+  logic       [WIN_FIELD_W-1:0] win_field;
+  logic       [      LUT_W-1:0] lut_index;
+  logic       [ RID_PAIR_W-1:0] rid_index;
+  logic                         ctrl_hit;
+  logic                         win_hit;
+  logic                         lut_hit_read;
+  logic                         rid_hit;
+  logic                         read_upper;
+  logic       [ REG_DATA_W-1:0] win_pair;
+  logic       [ REG_DATA_W-1:0] lut_pair;
+  logic       [ REG_DATA_W-1:0] rid_pair;
   // The decoded size and base checks are not registers of their own
   // verilator lint_off UNUSEDSIGNAL
-  win_state_t                  read_win;
+  win_state_t                   read_win;
   // verilator lint_on UNUSEDSIGNAL
 
   // Translation state is written only by the TLP stream
-  logic                        unused_write_data;
+  logic                         unused_write_data;
   assign unused_write_data = ^regs_xl_req.wdata;
 
-  assign read_pair_addr    = regs_xl_req.addr[REG_ADDR_W-1:3];
-  assign win_offset        = read_pair_addr - PAIR_WIN_BASE;
-  assign lut_index         = read_pair_addr[LUT_W-1:0];
-  assign rid_index         = read_pair_addr[RID_PAIR_W-1:0];
+  assign read_pair_addr = regs_xl_req.addr[REG_ADDR_W-1:3];
+  assign win_index = read_pair_addr[WIN_BLOCK_W-1:WIN_FIELD_W];
+  assign win_field = read_pair_addr[WIN_FIELD_W-1:0];
+  assign lut_index = read_pair_addr[LUT_W-1:0];
+  assign rid_index = read_pair_addr[RID_PAIR_W-1:0];
+
+  assign ctrl_hit = (read_pair_addr == PAIR_CTRL);
+  assign win_hit = (read_pair_addr[PAIR_W-1:WIN_BLOCK_W] == PAIR_WIN_BASE[PAIR_W-1:WIN_BLOCK_W]) &&
+      (32'(win_index) < N_WIN);
+  assign lut_hit_read = (read_pair_addr[PAIR_W-1:LUT_W] == PAIR_LUT_BASE[PAIR_W-1:LUT_W]);
+  assign rid_hit = (read_pair_addr[PAIR_W-1:RID_PAIR_W] == PAIR_RID_BASE[PAIR_W-1:RID_PAIR_W]);
 
   always_comb begin
     read_win = '0;
     for (int unsigned w = 0; w < N_WIN; w++) begin
-      if (win_offset[PAIR_W-1:2] == (PAIR_W - 2)'(w)) read_win = win_q[w];
+      if (win_index == WIN_IDX_W'(w)) read_win = win_q[w];
     end
+    case (win_field)
+      2'd0: win_pair = {read_win.base, {WIN_ADDR_LSB{1'b0}}};
+      2'd1: win_pair = {read_win.xlat, {WIN_ADDR_LSB{1'b0}}};
+      2'd2:
+      win_pair = {32'd0, win_ctrl_dword(read_win.enable, read_win.fabric_only, read_win.size_log2)};
+      default: win_pair = '0;
+    endcase
   end
+
+  assign lut_pair = {
+    lut_q[lut_index].base,
+    {(LUT_ADDR_LSB - 2) {1'b0}},
+    lut_q[lut_index].fabric_only,
+    lut_q[lut_index].valid
+  };
+  assign rid_pair = {rid_dword(rid_q[2*rid_index+1]), rid_dword(rid_q[2*rid_index])};
 
   always_comb begin
     read_pair = '0;
-    if (read_pair_addr == PAIR_CTRL) begin
-      read_pair[CTRL_RID_CHECK_EN_BIT] = rid_check_q;
-    end else if (read_pair_addr >= PAIR_WIN_BASE &&
-                 read_pair_addr < PAIR_WIN_BASE + pair_t'(N_WIN * WIN_PAIR_STRIDE)) begin
-      case (win_offset[1:0])
-        2'd0: read_pair = {read_win.base, {WIN_ADDR_LSB{1'b0}}};
-        2'd1: read_pair = {read_win.xlat, {WIN_ADDR_LSB{1'b0}}};
-        2'd2:
-        read_pair = {
-          32'd0, win_ctrl_dword(read_win.enable, read_win.fabric_only, read_win.size_log2)
-        };
-        default: read_pair = '0;
-      endcase
-    end else if (read_pair_addr >= PAIR_LUT_BASE &&
-                 read_pair_addr < PAIR_LUT_BASE + pair_t'(N_LUT)) begin
-      read_pair = {
-        lut_q[lut_index].base,
-        {(LUT_ADDR_LSB - 2) {1'b0}},
-        lut_q[lut_index].fabric_only,
-        lut_q[lut_index].valid
-      };
-    end else if (read_pair_addr >= PAIR_RID_BASE &&
-                 read_pair_addr < PAIR_RID_BASE + pair_t'(RID_PAIRS)) begin
-      read_pair = {rid_dword(rid_q[2*rid_index+1]), rid_dword(rid_q[2*rid_index])};
-    end
+    read_pair[CTRL_RID_CHECK_EN_BIT] = ctrl_hit && rid_check_q;
+    read_pair |= {REG_DATA_W{win_hit}} & win_pair;
+    read_pair |= {REG_DATA_W{lut_hit_read}} & lut_pair;
+    read_pair |= {REG_DATA_W{rid_hit}} & rid_pair;
   end
 
+  // A 32-bit read of the upper dword of a pair returns it in the low half
+  assign read_upper = regs_xl_req.addr[2] && !regs_xl_req.wide;
+
   always_comb begin
-    read_data = '0;
-    if (regs_xl_req.valid && !regs_xl_req.write) begin
-      if (regs_xl_req.wide) read_data = read_pair;
-      else read_data = {32'd0, regs_xl_req.addr[2] ? read_pair[63:32] : read_pair[31:0]};
-    end
+    read_data[31:0]  = read_upper ? read_pair[63:32] : read_pair[31:0];
+    read_data[63:32] = regs_xl_req.wide ? read_pair[63:32] : 32'd0;
+    if (!regs_xl_req.valid || regs_xl_req.write) read_data = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -308,6 +308,7 @@ class Bench:
         self.cycle += 1
         self.done_before = self.done_given
         self.ticks_before = self.ticks
+        seq_before = self.xp_started - self.xp_flushed
 
         # Consumers decide on registered outputs
         tx_valid = value(dut.oq_tx_row_valid) if not self.far_down else 0
@@ -390,9 +391,10 @@ class Bench:
             self.fail(f"in-flight increments {inc:02b} != {want:02b}")
         self.accepted_xn = self.enqueued_xn
 
-        # Sequence count, including this cycle's crossing starts
-        if not self.far_down and value(dut.oq_seq_count) != self.xp_started - self.xp_flushed:
-            self.fail(f"sequence count {value(dut.oq_seq_count)} != {self.xp_started - self.xp_flushed}")
+        # Sequence count, registered, so it includes the crossing starts up to
+        # the cycle before
+        if not self.far_down and value(dut.oq_seq_count) != seq_before:
+            self.fail(f"sequence count {value(dut.oq_seq_count)} != {seq_before}")
 
         # Credits never run ahead of what was received
         for key, port in (("ph", dut.oq_ctl_ph_return), ("pd", dut.oq_ctl_pd_return),
