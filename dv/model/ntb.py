@@ -21,6 +21,7 @@ from .tlp import (ATOMIC_KINDS, CPL_CA, CPL_CRS, CPL_SC, CPL_UR, FMT_3DW_DATA, F
 CYCLES_PER_US = 533
 CONTAINMENT_CYCLES = 400
 READ_PIECE_MAX = 512
+READ_SPLIT_ALIGN = 128
 BAR_REGS = 0
 BAR_WINDOWS = 2
 BAR_SYNC = 4
@@ -123,6 +124,7 @@ class ReadRequest:
     delivered: int = 0
     terminal: int | None = None
     terminal_cause: str = ""
+    terminal_stamp: int | None = None
     deadline: int | None = None
     orphan: bool = False
     done: bool = False
@@ -156,7 +158,7 @@ class LocalCpl:
 
 class NtbModel:
     def __init__(self, params: Params | None = None, cfg_a: SideCfg | None = None,
-                 cfg_b: SideCfg | None = None, *, lookup_built: bool = False, doorbells_built: bool = False,
+                 cfg_b: SideCfg | None = None, *, lookup_built: bool = True, doorbells_built: bool = False,
                  strict: bool = False, log=None):
         self.params = params or Params()
         self.cfg = [cfg_a or SideCfg(bdf=0x0100), cfg_b or SideCfg(bdf=0x0200)]
@@ -591,6 +593,8 @@ class NtbModel:
         if cpl.status != CPL_SC:
             self._log_error(side, Err.CPL_STATUS, cpl)
             del self.tags_out[side][cpl.tag]
+            if req.terminal is None:
+                req.terminal_stamp = self.posted_enq[self.far(side)]
             self._terminate(req, CPL_CA if cpl.status == CPL_CA else CPL_UR, "completion status")
             return
         if cpl.ep:
@@ -763,6 +767,9 @@ class NtbModel:
                 self.fail(f"{name}: byte count {cpl.byte_count}, {remaining} bytes were still to come")
             if req.deadline is not None and self.now > req.deadline and not req.late_reported:
                 self.fail(f"{name}: Completer Abort {self.now - req.deadline} cycles after its deadline")
+            if req.terminal_stamp is not None and self.posted_sent[side] < req.terminal_stamp:
+                self.fail(f"{name}: status completion passed a posted write "
+                          f"(sent {self.posted_sent[side]}, stamp {req.terminal_stamp})")
             req.done = True
             return
         if not cpl.has_data:
@@ -785,8 +792,13 @@ class NtbModel:
             self.fail(f"{name}: length {cpl.len_dw} for the last {remaining} bytes")
         begin = req.delivered
         span = range(begin, begin + count)
+        partial = [piece for piece in req.pieces
+                   if piece.remaining and piece.offset < begin + count and begin < piece.offset + piece.nbytes]
         if not all(req.got[index] for index in span):
             self.fail(f"{name}: sent before its data arrived from the completer")
+        elif partial:
+            self.fail(f"{name}: sent before its piece {partial[0].tlp} was received whole "
+                      f"({partial[0].remaining} bytes still to come)")
         elif not req.zero_length:
             seen = bytes(cpl.data[first:first + count])
             want = bytes(req.data[begin:begin + count])
@@ -839,7 +851,8 @@ class NtbModel:
             for head in self.posted[side]:
                 left.append(f"TX {name}: posted write {head.pieces[head.next_piece]} not sent")
             for piece in self.np_pending[side]:
-                if not piece.req.done and piece.req.terminal is None:
+                # an orphaned request may still be sent or may time out unseen
+                if not piece.req.done and piece.req.terminal is None and not piece.req.orphan:
                     left.append(f"TX {name}: read {piece.tlp} not sent")
             for req in self.requests[side].values():
                 if not req.done and not req.orphan:
@@ -894,7 +907,9 @@ def split_write(tlp: Tlp, out_addr: int, mps: int, requester: int) -> list[Tlp]:
 
 
 def split_read(tlp: Tlp, out_addr: int, size: int, requester: int):
-    """Pieces of a forwarded read, each at most `size` bytes from its start.
+    """Pieces of a forwarded read. A read of at most `size` bytes goes whole at any alignment. A
+    longer one is cut into pieces of at most `size` bytes whose inner ends fall on 128-byte
+    addresses, the largest such piece first.
 
     Yields (piece, offset of its first byte inside the read, its byte count)."""
     start = out_addr & ~3
@@ -902,7 +917,10 @@ def split_read(tlp: Tlp, out_addr: int, size: int, requester: int):
     head = first_byte_offset(tlp.first_be)
     cursor = start
     while cursor < end:
-        stop = min(end, cursor + size)
+        if end - start <= size:
+            stop = end
+        else:
+            stop = min(end, (cursor + size) // READ_SPLIT_ALIGN * READ_SPLIT_ALIGN)
         dwords = (stop - cursor) // 4
         first_dw = cursor == start
         first_be, last_be = piece_byte_enables(tlp, first_dw, stop == end, dwords)

@@ -134,12 +134,26 @@ def test_write_split_on_mps_boundaries():
     assert [(p.addr, p.len_dw) for p in short] == [(0x90F0, 16)]
 
 
-def test_read_split_from_start():
+def test_read_split_on_128_byte_addresses():
     tlp = mem_read(0x1042, 1024, HOST_A)
     pieces = list(split_read(tlp, 0x9040, 512, 0x0200))
     assert [(p.addr, p.len_dw, p.first_be, p.last_be) for p, _, _ in pieces] == [
-        (0x9040, 128, 0xC, 0xF), (0x9240, 128, 0xF, 0xF), (0x9440, 1, 0x3, 0)]
-    assert sum(n for _, _, n in pieces) == 1024
+        (0x9040, 112, 0xC, 0xF), (0x9200, 128, 0xF, 0xF), (0x9400, 17, 0xF, 0x3)]
+    assert [(offset, count) for _, offset, count in pieces] == [(0, 446), (446, 512), (958, 66)]
+    example = list(split_read(mem_read(0x40, 1024, HOST_A), 0x40, 512, 0x0200))
+    assert [count for _, _, count in example] == [448, 512, 64]
+
+
+def test_read_whole_up_to_limit():
+    whole = list(split_read(mem_read(0x1040, 512, HOST_A), 0x9040, 512, 0x0200))
+    assert [(p.addr, p.len_dw) for p, _, _ in whole] == [(0x9040, 128)]
+    small = list(split_read(mem_read(0x1070, 256, HOST_A), 0x9070, 256, 0x0200))
+    assert [(p.addr, p.len_dw) for p, _, _ in small] == [(0x9070, 64)]
+    over = list(split_read(mem_read(0x1021, 512, HOST_A), 0x9021, 512, 0x0200))
+    assert [(p.addr, p.len_dw) for p, _, _ in over] == [(0x9020, 120), (0x9200, 9)]
+    narrow = list(split_read(mem_read(0x1040, 512, HOST_A), 0x9040, 128, 0x0200))
+    assert [(p.addr, p.len_dw) for p, _, _ in narrow] == [(0x9040, 16), (0x9080, 32), (0x9100, 32),
+                                                          (0x9180, 32), (0x9200, 16)]
 
 
 def test_registers(model):
@@ -301,3 +315,41 @@ def test_posted_order_is_checked(model):
     out = second.copy(fmt=0b011, addr=0x8_0000_0100, req_id=0x0200)
     model.tx(1, out, cycle=10)
     assert model.errors
+
+
+def test_status_completion_keeps_place_behind_posted(model):
+    read = mem_read(0x4000_0000, 64, HOST_A, tag=1)
+    model.rx(0, read, BAR_WINDOWS, cycle=1)
+    issued = issue(model, 8)
+    program_window(model, 1, 0, 0x4000_0000, 0x9_0000_0000, 30)
+    model.rx(1, mem_write(0x4000_0000, bytes(16), HOST_B), BAR_WINDOWS, cycle=6)
+    model.rx(1, completion(issued, HOST_B, status=CPL_UR), cycle=9)
+    model.tx(0, Tlp(typ=0b01010, req_id=HOST_A, tag=1, cpl_id=0x0100, status=CPL_UR, byte_count=64), cycle=12)
+    assert any("status completion passed a posted write" in text for text in model.errors)
+
+
+def test_piece_forwarded_only_when_whole(model):
+    read = mem_read(0x4000_0000, 256, HOST_A, tag=1)
+    model.rx(0, read, BAR_WINDOWS, cycle=1)
+    issued = issue(model, 8, length=64)
+    memory = bytes(range(256))
+    model.rx(1, completion(issued, HOST_B, data=memory[:64], byte_count=256, lower_addr=0), cycle=9)
+    model.tx(0, completion(read, 0x0100, data=memory[:64], byte_count=256, lower_addr=0), cycle=12)
+    assert any("received whole" in text for text in model.errors)
+
+
+def test_flushed_writes_do_not_hold_later_traffic(model):
+    program_window(model, 1, 0, 0x4000_0000, 0x9_0000_0000, 30)
+    model.rx(0, mem_write(0x4000_0000, bytes(64), HOST_A), BAR_WINDOWS, cycle=0)
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=500)
+    write = mem_write(0x4000_0100, bytes([5] * 8), HOST_A)
+    read = mem_read(0x4000_0200, 4, HOST_A, tag=4)
+    model.rx(0, write, BAR_WINDOWS, cycle=600)
+    model.rx(0, read, BAR_WINDOWS, cycle=601)
+    model.tx(1, write.copy(fmt=0b011, addr=0x8_0000_0100, req_id=0x0200), cycle=610)
+    issued = Tlp(fmt=1, typ=0, length=1, req_id=0x0200, tag=9, first_be=0xF, addr=0x8_0000_0200)
+    model.tx(1, issued, cycle=611)
+    model.rx(1, completion(issued, HOST_B, data=bytes(4)), cycle=620)
+    model.tx(0, completion(read, 0x0100, data=bytes(4)), cycle=630)
+    assert model.finish(700) == []

@@ -1,0 +1,223 @@
+"""Every row of the classification and error table, and a bad TLP beside a good one in a beat."""
+
+from env.items import RxTlpItem
+from model import Err, Kind, Tlp, atomic, mem_read, mem_write, message
+from model.regs import REG_CPL_TIMEOUT, REG_CTRL, REG_ERR_COUNT, REG_ERR_FIRST, REG_ERR_HDR_LOG, REG_RID_BASE
+from model.tlp import (CPL_CA, CPL_SC, CPL_UR, FMT_3DW_DATA, FMT_3DW_NODATA, TYPE_CFG0, TYPE_CPL, TYPE_IO,
+                       TYPE_MEM_LOCK)
+from bench import HOST_ID, NtbTest, case, random_bytes
+from responders import Completer, CompletionCatcher
+
+WIN = 1
+WIN_OFFSET = 0x30_0000
+WIN_LOG2 = 16
+NO_COMPLETION = "none"
+FORWARDED = "forwarded"
+DROPPED = "dropped"
+
+
+class ErrorBase(NtbTest):
+    host_options = {"a": {"max_payload": 1}, "b": {"max_payload": 2}}
+
+    async def setup(self, tags=64):
+        self.translated, self.memory = await self.map_window("a", WIN, WIN_OFFSET, WIN_LOG2)
+        await self.quiet()
+        self.tags = list(range(32, 32 + tags))
+        self.next_tag = 0
+        self.completer = Completer(self, "b")
+        self.catcher = CompletionCatcher(self, "a", self.tags)
+
+    def tag(self):
+        tag = self.tags[self.next_tag % len(self.tags)]
+        self.next_tag += 1
+        self.catcher.got[tag] = []
+        return tag
+
+    def send_words(self, side, words, bar=None, err=False):
+        code = 7 if bar is None else {0: 0, 2: 2, 4: 4}[bar]
+        return self.env.ctl[side].send(RxTlpItem(words=list(words), bar=code, err=err))
+
+    async def counts(self, side="a"):
+        return [await self.reg_read(side, REG_ERR_COUNT + 4 * typ) for typ in range(12)]
+
+    def finish(self):
+        self.completer.detach()
+        self.catcher.detach()
+
+
+@case("test_error_table", timeout_us=30000)
+class ErrorTable(ErrorBase):
+    """One TLP per row of the table: its outcome and the counter of its error type."""
+
+    async def scenario(self):
+        await self.setup()
+        bar0 = self.bar("a", 0)
+        bar2 = self.bar("a", 2) + WIN_OFFSET
+        bar4 = self.bar("a", 4)
+        outside = self.bar("a", 2) + WIN_OFFSET + (1 << WIN_LOG2) + 0x1000
+        upper = self.bar("a", 2) + (1 << (self.env.params.bar2_log2 - 1)) + 0x1000
+
+        def read(address, nbytes=4, **fields):
+            return mem_read(address, nbytes, HOST_ID, 0, **fields)
+
+        def write(address, data, **fields):
+            return mem_write(address, data, HOST_ID, 0, **fields)
+
+        short = write(bar2 + 0x100, bytes(16))
+        short.data = short.data[:12]
+        reserved = Tlp(fmt=FMT_3DW_DATA, typ=0b00011, length=1, req_id=HOST_ID, first_be=0xF, addr=bar2 & 0xFFFF_FFFC,
+                       data=bytes(4))
+        prefixed = [0x8000_0000] + read(bar2).header_dwords()
+        cases = [
+            ("reserved type", reserved, 2, False, Err.MALFORMED, NO_COMPLETION),
+            ("TLP prefix", prefixed, 2, False, Err.MALFORMED, NO_COMPLETION),
+            ("length against payload", short, 2, False, Err.MALFORMED, DROPPED),
+            ("over max payload", write(bar2 + 0x200, bytes(512)), 2, False, Err.MALFORMED, DROPPED),
+            ("4 KiB crossing", read(bar2 + 0xFF0, 32), 2, False, Err.MALFORMED, NO_COMPLETION),
+            ("last BE of 1 DW", read(bar2 + 0x10).copy(last_be=0xF), 2, False, Err.MALFORMED, NO_COMPLETION),
+            ("empty first BE", read(bar2 + 0x10, 8).copy(first_be=0), 2, False, Err.MALFORMED, NO_COMPLETION),
+            ("AtomicOp size", atomic(Kind.FETCHADD, bar2 + 0x40, bytes(12)), 2, False, Err.MALFORMED,
+             NO_COMPLETION),
+            ("AtomicOp alignment", atomic(Kind.FETCHADD, bar2 + 0x44, bytes(8)), 2, False, Err.MALFORMED,
+             NO_COMPLETION),
+            ("controller err", write(bar2 + 0x300, bytes(64)), 2, True, Err.RX_DISCARD, DROPPED),
+            ("controller err on a read", read(bar2 + 0x300), 2, True, Err.RX_DISCARD, NO_COMPLETION),
+            ("message", message(req_id=HOST_ID), None, False, Err.UNSUPPORTED, DROPPED),
+            ("I/O read", Tlp(fmt=FMT_3DW_NODATA, typ=TYPE_IO, length=1, req_id=HOST_ID, first_be=0xF, addr=0x1000),
+             None, False, Err.UNSUPPORTED, CPL_UR),
+            ("configuration read", Tlp(fmt=FMT_3DW_NODATA, typ=TYPE_CFG0, length=1, req_id=HOST_ID, first_be=0xF,
+                                       addr=0x0100_0000), None, False, Err.UNSUPPORTED, CPL_UR),
+            ("locked read", read(bar2 + 0x20).copy(typ=TYPE_MEM_LOCK), 2, False, Err.UNSUPPORTED, CPL_UR),
+            ("BAR0 read of 2 DW unaligned", read(bar0 + 0x4, 8), 0, False, Err.UNSUPPORTED, CPL_UR),
+            ("BAR0 partial write", write(bar0 + REG_CPL_TIMEOUT, b"\x05\x00"), 0, False, Err.UNSUPPORTED, DROPPED),
+            ("BAR0 read of 3 DW", read(bar0 + 0x10, 12), 0, False, Err.UNSUPPORTED, CPL_UR),
+            ("AtomicOp to BAR0", atomic(Kind.FETCHADD, bar0 + 0x10, bytes(4)), 0, False, Err.UNSUPPORTED, CPL_UR),
+            ("poisoned BAR0 read", read(bar0, ep=1), 0, False, Err.POISONED, CPL_UR),
+            ("poisoned BAR0 write", write(bar0 + REG_CPL_TIMEOUT, (7).to_bytes(4, "little"), ep=1), 0, False,
+             Err.POISONED, DROPPED),
+            ("poisoned BAR4 read", read(bar4 + 0x100, ep=1), 4, False, Err.POISONED, CPL_UR),
+            ("outside every window", read(outside), 2, False, Err.UNSUPPORTED, CPL_UR),
+            ("outside every window, write", write(outside, bytes(8)), 2, False, Err.UNSUPPORTED, DROPPED),
+            ("no BAR hit", read(bar2), None, False, Err.UNSUPPORTED, CPL_UR),
+            ("lookup window", read(upper), 2, False, Err.UNSUPPORTED, CPL_UR),
+            ("AtomicOp through a window", atomic(Kind.FETCHADD, bar2 + 0x80, bytes(8)), 2, False, Err.UNSUPPORTED,
+             CPL_UR),
+            ("CAS-128 in the last 16 bytes", atomic(Kind.CAS, bar2 + (1 << WIN_LOG2) - 16, bytes(32)), 2, False,
+             Err.UNSUPPORTED, CPL_UR),
+            ("poisoned write through a window", write(bar2 + 0x400, bytes(16), ep=1), 2, False, Err.POISONED,
+             FORWARDED),
+            ("poisoned read through a window", read(bar2 + 0x400, ep=1), 2, False, Err.POISONED, CPL_UR),
+            ("BAR4 read", read(bar4 + 0x100), 4, False, Err.UNSUPPORTED, CPL_UR),
+            ("BAR4 write", write(bar4 + 0x100, bytes(8)), 4, False, Err.UNSUPPORTED, DROPPED),
+            ("good read", read(bar2 + 0x500, 16), 2, False, None, CPL_SC),
+        ]
+        for name, tlp, bar, err, typ, outcome in cases:
+            await self.one(name, tlp, bar, err, typ, outcome)
+
+        # unexpected completion at A
+        stray = Tlp(fmt=FMT_3DW_DATA, typ=TYPE_CPL, length=1, req_id=self.bdf("a"), tag=0x55, cpl_id=HOST_ID,
+                    byte_count=4, data=bytes(4))
+        await self.one("unexpected completion", stray, None, False, Err.UNEXP_CPL, DROPPED)
+
+        # requester ID check
+        await self.reg_write("a", REG_RID_BASE, 1 << 31 | HOST_ID)
+        await self.reg_write("a", REG_CTRL, 1)
+        stranger = 0x0123
+        await self.one("unknown requester ID", read(bar2 + 0x600).copy(req_id=stranger), 2, False,
+                       Err.UNKNOWN_RID, CPL_UR)
+        await self.one("unknown requester ID, write", write(bar2 + 0x600, bytes(4)).copy(req_id=stranger), 2,
+                       False, Err.UNKNOWN_RID, DROPPED)
+        await self.one("known requester ID", read(bar2 + 0x600), 2, False, None, CPL_SC)
+        await self.reg_write("a", REG_CTRL, 0)
+
+        # far side unable to take requests
+        function = self.env.hosts["b"].function
+        function.bus_master_enable = False
+        self.env.ctl["b"].cfg_dirty = True
+        await self.cycles(8)
+        await self.one("far Bus Master Enable clear", read(bar2 + 0x700), 2, False, Err.PEER_DOWN, CPL_CA)
+        await self.one("far Bus Master Enable clear, write", write(bar2 + 0x700, bytes(4)), 2, False,
+                       Err.PEER_DOWN, DROPPED)
+        function.bus_master_enable = True
+        self.env.ctl["b"].cfg_dirty = True
+        self.env.ctl["b"].set_link(0)
+        await self.cycles(50)
+        await self.one("far link down", read(bar2 + 0x700), 2, False, Err.PEER_DOWN, CPL_CA)
+        self.env.ctl["b"].set_link(1)
+        await self.cycles(200)
+        await self.one("far link back", read(bar2 + 0x700), 2, False, None, CPL_SC)
+
+        assert await self.reg_read("a", REG_CPL_TIMEOUT) == 50000, "a bad register write took effect"
+        await self.quiet()
+        self.finish()
+        self.check_credits()
+
+    async def one(self, name, tlp, bar, err, typ, outcome):
+        before = await self.counts()
+        tag = self.tag()
+        if isinstance(tlp, Tlp):
+            if not tlp.is_cpl:
+                tlp = tlp.copy(tag=tag)
+            item = self.send_words("a", tlp.to_words(), bar, err)
+        else:
+            words = list(tlp)
+            words[2] = (words[2] & ~0xFF00) | (tag & 0xFF) << 8
+            item = self.send_words("a", words, bar, err)
+        await self.sent(item)
+        await self.env.quiesce(timeout=20000, credits=False)
+        got = self.catcher.got[tag]
+        if outcome in (CPL_UR, CPL_CA, CPL_SC):
+            assert got, f"{name}: no completion"
+            assert got[-1][0].status == outcome, f"{name}: completion status {got[-1][0].status}, {outcome} expected"
+        else:
+            assert not got, f"{name}: completed with status {got[0][0].status}, none expected"
+        after = await self.counts()
+        changed = {t: after[t] - before[t] for t in range(12) if after[t] != before[t]}
+        expected = {int(typ): 1} if typ is not None else {}
+        assert changed == expected, f"{name}: error counters moved by {changed}, {expected} expected"
+        self.assert_model()
+
+
+@case("test_second_tlp_malformed", timeout_us=5000)
+class SecondTlpMalformed(ErrorBase):
+    """A malformed TLP in slot 1 of a beat beside a good one in slot 0, and the other way round:
+    the good one is untouched and the first-error log holds the bad one."""
+
+    async def scenario(self):
+        await self.setup()
+        good = [random_bytes(self.rng, 16) for _ in range(3)]
+        bar2 = self.bar("a", 2) + WIN_OFFSET
+
+        def good_write(index):
+            return mem_write(bar2 + 0x40 * index, good[index], HOST_ID)
+
+        def bad_write(index):
+            return mem_write(bar2 + 0x800 + 0x40 * index, bytes(8), HOST_ID).copy(last_be=0)
+
+        pairs = [(good_write(0), bad_write(0)), (bad_write(1), good_write(1)), (good_write(2), bad_write(2))]
+        first_bad = pairs[0][1]
+        for left, right in pairs:
+            one = self.send_words("a", left.to_words(), 2)
+            two = self.send_words("a", right.to_words(), 2)
+            await self.sent(one, two)
+            assert one.start_cycle == two.start_cycle, "the pair did not share a beat"
+        await self.quiet()
+        for index in range(3):
+            assert bytes(self.memory[0x40 * index:0x40 * index + 16]) == good[index], f"good write {index} lost"
+            assert bytes(self.memory[0x800 + 0x40 * index:0x808 + 0x40 * index]) == bytes(8)
+        assert await self.reg_read("a", REG_ERR_COUNT + 4 * Err.MALFORMED) == 3
+        assert await self.reg_read("a", REG_ERR_FIRST) == 1 << 31 | Err.MALFORMED
+        log = [await self.reg_read("a", REG_ERR_HDR_LOG + 4 * index) for index in range(4)]
+        assert log == first_bad.encode(), f"first-error log {[hex(v) for v in log]}"
+
+        # a bad read in slot 1 after a good read
+        tags = self.tags[:2]
+        for tag in tags:
+            self.catcher.got[tag] = []
+        one = self.send_words("a", mem_read(bar2 + 0x20, 4, HOST_ID, tags[0]).to_words(), 2)
+        two = self.send_words("a", mem_read(bar2 + 0xFF8, 16, HOST_ID, tags[1]).to_words(), 2)
+        await self.sent(one, two)
+        await self.quiet()
+        assert self.catcher.status(tags[0]) == CPL_SC and not self.catcher.got[tags[1]]
+        self.finish()
+

@@ -6,12 +6,6 @@ unless the entry says otherwise. Each entry names the section it concerns.
 
 ## Classification and errors
 
-**Scope of the requester-ID check.** The table lists the unknown-requester row before the rows for
-register access and the synchronization memory, so a first-match reading would also reject a
-host's own register reads when its ID is missing from the table. We apply the check to BAR2
-requests only, because software that enables the check before filling the table would otherwise
-lock itself out. The tests always put the host's own ID in the table before enabling the check.
-
 **Scope of the far-side row.** The far-side row also comes before the register rows. We apply it
 to crossing requests only, as the text of error type 4 and the link-down section say.
 
@@ -44,6 +38,17 @@ does not check the header log of a link-down event.
 timeout stores (the host's request or the forwarded one). The model does not check the header
 log when a timeout was the first error.
 
+## Forwarded reads
+
+**Size of a read against the split limit.** We compare the read's dword extent (its Length field
+times 4) with the smaller of 512 bytes and the far Max_Read_Request_Size, because the far side
+checks the Length field. So 512 bytes starting at byte 1 of a dword (129 dwords) is split into
+120 and 9 dwords.
+
+**Queued requests of a host whose link dropped.** A request of the dropped host that had not yet
+left the bridge may still be sent to the far host, or may time out without being sent. The model
+accepts both and only checks that no completion reaches the dropped host.
+
 ## Completions
 
 **Split points toward the requester.** A piece larger than the requester's Max_Payload_Size is
@@ -63,16 +68,13 @@ checked.
 
 **Timeout in cycles.** One microsecond is taken as 533 cycles. A timed-out read must end between
 the period less 8 cycles and nine eighths of the period plus 64 cycles after the controller
-delivered its last dword.
+delivered its last dword. The slack covers the cycles between the end of the TLP at the
+controller and its acceptance, and the way out through egress.
+
+**When the period is read.** Register writes take effect in arrival order with the host's other
+TLPs, so we expect a read that arrives right after a `CPL_TIMEOUT` write to be timed with the new
+period, even in the same beat.
 
 **Local completions and posted writes from the far host.** A register read completion must not
 pass a posted write toward the same host that the bridge received, from the far host, in an
 earlier cycle than the read. Writes received in the same cycle may go either way.
-
-## Flow control
-
-**Transmit credits after a link returns.** The test controller starts its credit limits again
-from the initial values when a link comes back, as after a new flow-control initialization. The
-specification says only that the consumed counters start at zero after reset. If the bridge
-keeps its consumed counters across a link drop, the two disagree. The link-down tests will show
-which reading the design takes.
