@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import hashlib
+import os
 import re
 import shutil
 import subprocess
@@ -19,6 +20,7 @@ from run_tests import run_logged
 TABLE = Path("dv/mutants/table.tsv")
 COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "active", "waiver"]
 MAX_WAIVED = 2
+PROVED = "equivalent: proved by eqy"
 
 # RTL files and catching test of each unit; a row may name a narrower test
 UNITS = {
@@ -180,7 +182,46 @@ def shuffled(items, seed, work):
     return output.splitlines()
 
 
-def apply_row(root, row):
+def git_output(root, *command):
+    try:
+        result = subprocess.run(["git", "-C", str(root), *command], capture_output=True, text=True)
+    except OSError:
+        return None
+    return result.stdout if result.returncode == 0 else None
+
+
+def moved_line(root, row):
+    """The row's line in the work tree, followed through the edits made since the table got the row."""
+    commits = git_output(root, "log", "--reverse", "--format=%H", "--", TABLE.as_posix())
+    if not commits:
+        return None
+    key = "\t".join(row[column] for column in COLUMNS[:5]) + "\t"
+    for commit in commits.split():
+        table = git_output(root, "show", f"{commit}:{TABLE.as_posix()}") or ""
+        if any(line.startswith(key) for line in table.splitlines()):
+            break
+    else:
+        return None
+    diff = git_output(root, "diff", "-U0", commit, "--", row["file"])
+    if diff is None:
+        return None
+    number = int(row["line"])
+    shift = 0
+    for match in re.finditer(r"^@@ -(\d+)(?:,(\d+))? \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        old_start, old_count, new_start, new_count = (int(match.group(index) or 1) for index in range(1, 5))
+        # An empty range names the line before it
+        old_start += old_count == 0
+        new_start += new_count == 0
+        if old_start + old_count <= number:
+            shift = new_start + new_count - old_start - old_count
+        elif old_start <= number:
+            return None
+        else:
+            break
+    return number + shift
+
+
+def apply_row(root, row, moved=None):
     """Apply one fault under root; returns the line it landed on or None if the line is gone."""
     path = root / row["file"]
     if not path.exists():
@@ -188,10 +229,14 @@ def apply_row(root, row):
     lines = path.read_text().split("\n")
     number = int(row["line"])
     if not (0 < number <= len(lines) and lines[number - 1].strip() == row["old"]):
+        # Edits above the line move it, and its text may occur more than once
         matches = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if moved in matches:
+            number = moved
+        elif len(matches) == 1:
+            number = matches[0]
+        else:
             return None
-        number = matches[0]
     text = lines[number - 1]
     indent = text[:len(text) - len(text.lstrip())]
     lines[number - 1] = indent + row["new"]
@@ -244,6 +289,66 @@ def builds(root, row, sources):
         result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", *sources],
                                 cwd=copy, capture_output=True, text=True)
         return result.returncode == 0
+
+
+def is_proof(row):
+    return row["waiver"] == PROVED
+
+
+def enclosing_module(path, number):
+    name = None
+    for text in path.read_text().split("\n")[:number]:
+        match = re.match(r"\s*module\s+(\w+)", text)
+        if match:
+            name = match.group(1)
+    return name
+
+
+def prove_equivalent(root, row, timeout, jobs=1):
+    """Prove the module that holds the fault equal to its original with eqy; returns a status."""
+    started = time.time()
+    work = root / "build" / "mutants" / "equiv" / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    copy_tree(root / "rtl", work / "gate" / "rtl")
+    if apply_row(work / "gate", row, moved_line(root, row)) is None:
+        return row, "line gone", 0.0
+    top = enclosing_module(work / "gate" / row["file"], int(row["line"]))
+    patterns = UNITS.get(row["unit"], ([], None))[0]
+    unit_files = sorted({path.relative_to(root) for pattern in patterns for path in root.glob(pattern)})
+    sources = [word for word in unit_sources(unit_files) if not word.startswith("rtl/bind/")]
+    if not top or not sources:
+        return row, "no build", 0.0
+
+    # The modules below the faulty one are the same on both sides, so they are
+    # boxed and their outputs matched by name. That keeps the proof sound and
+    # leaves only the faulty module's own logic to partition.
+    def side(tree):
+        files = " ".join((tree / word).as_posix() for word in sources)
+        return (f"read_slang --keep-hierarchy --top {top} {files}\nhierarchy -top {top}\n"
+                f"blackbox A:top %n\nprep -top {top}\n")
+
+    # Partitions that the SAT step leaves open after its timeout go to PDR,
+    # which merges the logic that both sides share before it searches. X
+    # propagation stays off there, because its model of the gate side shares
+    # nothing with the gold side and wide shifters then time out.
+    config = work / f"{row['id']}.eqy"
+    config.write_text(f"[gold]\n{side(root)}\n[gate]\n{side(work / 'gate')}\n"
+                      "[strategy sat]\nuse sat\ndepth 2\ntimeout 20\n\n"
+                      "[strategy pdr]\nuse sby\nengine abc pdr\ndepth 2\nxprop off\n")
+    log_path = work / "eqy.log"
+    code = run_logged(["eqy", "-f", "-j", str(jobs), "-d", "run", config.name], log_path, timeout, cwd=work)
+    if code == "timeout":
+        return row, "timeout", time.time() - started
+    text = log_path.read_text()
+    if code == 0 and "Successfully proved designs equivalent" in text:
+        status = "equivalent"
+    elif "Reading sources failed" in text:
+        status = "no build"
+    else:
+        status = "not proved"
+    return row, status, time.time() - started
 
 
 def draw(args):
@@ -329,7 +434,7 @@ def run_one(root, row, timeout):
     started = time.time()
     tree = root / "build" / "mutants" / row["id"]
     copy_tree(root, tree)
-    landed = apply_row(tree, row)
+    landed = apply_row(tree, row, moved_line(root, row))
     if landed is None:
         return row, "line gone", 0.0
     test_dir, *goals = row["test"].split()
@@ -359,7 +464,7 @@ def run(args):
     chosen = [row for row in rows if args.all or row["active"] == "yes"]
     if args.ids:
         chosen = [row for row in rows if row["id"] in args.ids]
-    waived = [row for row in rows if row["waiver"]]
+    waived = [row for row in rows if row["waiver"] and not is_proof(row)]
     if len(waived) > MAX_WAIVED:
         sys.exit(f"{len(waived)} waived rows, at most {MAX_WAIVED} allowed")
     print(f"{len(chosen)} of {len(rows)} mutants active")
@@ -367,7 +472,11 @@ def run(args):
     (root / "build" / "mutants").mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, root, row, args.timeout) for row in chosen]
+        # A proof splits the module into thousands of small partitions, so it takes the
+        # cores that the tests leave
+        proof_jobs = max(1, (os.cpu_count() or 1) // args.jobs)
+        jobs = [pool.submit(prove_equivalent, root, row, args.timeout, proof_jobs) if is_proof(row)
+                else pool.submit(run_one, root, row, args.timeout) for row in chosen]
         for job in concurrent.futures.as_completed(jobs):
             row, status, seconds = job.result()
             results.append((row, status))
@@ -377,21 +486,38 @@ def run(args):
     report = root / "build" / "mutants" / "report.tsv"
     report.write_text("".join(f"{row['id']}\t{status}\n" for row, status in sorted(results, key=lambda r: r[0]["id"])))
     killed = sum(status == "killed" for _, status in results)
+    proved = sum(status == "equivalent" for _, status in results)
     failures = []
     for row, status in results:
-        if status == "killed":
+        if status in ("killed", "equivalent"):
             continue
         if status == "survived" and row["waiver"]:
             print(f"waived {row['id']}: {row['waiver']}")
             continue
         if status in ("line gone", "no build"):
             failures.append(f"{row['id']}: {status}, so the row leaves the table")
+        elif is_proof(row):
+            failures.append(f"{row['id']}: {status} by eqy, see build/mutants/equiv/{row['id']}/eqy.log")
         else:
             failures.append(f"{row['id']}: {status} against {row['test']}")
     for failure in failures:
         print(f"FAIL {failure}")
-    print(f"{killed} killed, {len(results) - killed} not killed")
+    print(f"{killed} killed, {proved} proved equivalent, {len(results) - killed - proved} neither")
     return 1 if failures else 0
+
+
+def equiv(args):
+    root = Path.cwd()
+    rows = {row["id"]: row for row in read_table()}
+    unknown = [name for name in args.ids if name not in rows]
+    if unknown:
+        sys.exit(f"not in {TABLE}: {' '.join(unknown)}")
+    failed = 0
+    for name in args.ids:
+        row, status, seconds = prove_equivalent(root, rows[name], args.timeout, args.jobs)
+        print(f"{row['id']} {row['file']}:{row['line']}: {status} ({seconds:.0f} s)", flush=True)
+        failed += status != "equivalent"
+    return 1 if failed else 0
 
 
 def main():
@@ -409,8 +535,14 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per mutant, s")
     run_parser.add_argument("--all", action="store_true", help="inactive rows too")
     run_parser.add_argument("ids", nargs="*")
+    equiv_parser = commands.add_parser("equiv", help="prove rows equivalent to the original RTL")
+    equiv_parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per proof, s")
+    equiv_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    equiv_parser.add_argument("ids", nargs="+")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    if args.command == "draw":
+        return draw(args)
+    return equiv(args) if args.command == "equiv" else run(args)
 
 
 if __name__ == "__main__":

@@ -177,16 +177,17 @@ def main():
                         print(f"note: known failure {key} now passes")
                 continue
             target_failures += 1
+            reason = known.get(short_name) or known.get(full_name)
+            if reason:
+                # Expected failures are listed with their reason and counted apart
+                known_seen += 1
+                print(f"known {verdict}: {full_name} ({reason})")
+                continue
             if verdict == "failed":
                 failed += 1
             else:
                 skipped += 1
-            reason = known.get(short_name) or known.get(full_name)
-            if reason:
-                known_seen += 1
-                print(f"known {verdict}: {full_name} ({reason})")
-            else:
-                problems.append(f"{name}: {full_name} {verdict} (see {log_name})")
+            problems.append(f"{name}: {full_name} {verdict} (see {log_name})")
         if code != 0 and target_failures == 0:
             problems.append(f"{name}: exit {code} with every test passing (see {log_name})")
 
@@ -197,7 +198,7 @@ def main():
         summary += f", {skipped} skipped"
     (log_dir / "summary.txt").write_text(summary + "\n")
     if known_seen:
-        print(f"known failures: {known_seen}")
+        print(f"known failures: {known_seen}, listed in {args.known}")
     print(summary)
     return 1 if problems else 0
 

@@ -6,7 +6,7 @@ SIM ?= verilator
 TOPLEVEL_LANG := verilog
 COCOTB_TOPLEVEL := edy_ord_queue
 COCOTB_TEST_MODULES := test_ord_queue
-SIM_BUILD ?= $(REPO)/build/oq/ord_queue
+SIM_BUILD ?= $(REPO)/build/unit/ord_queue
 export COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml
 VERILOG_SOURCES := $(REPO)/rtl/pkg/edy_pkg.sv \
 	$(addprefix $(REPO)/,$(shell cat $(addprefix $(REPO)/,$(FILE_LISTS))))
@@ -16,7 +16,7 @@ export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 include $(shell cocotb-config --makefiles)/Makefile.sim
 
 # RAM wrapper and flop FIFO, self-checking
-PRIM_BUILD := $(REPO)/build/oq/primitives
+PRIM_BUILD := $(REPO)/build/unit/ord_queue_primitives
 PRIM_SOURCES := $(addprefix $(REPO)/,$(shell cat $(addprefix $(REPO)/,rtl/common/common.f \
 	rtl/sim/sim.f rtl/common/common_chk.f))) $(CURDIR)/tb_primitives.sv
 

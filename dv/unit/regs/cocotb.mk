@@ -12,5 +12,6 @@ VERILOG_SOURCES := $(REPO)/rtl/pkg/edy_pkg.sv \
   $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/regs/regs.f $(REPO)/rtl/regs/regs_chk.f)) \
   $(REPO)/dv/unit/regs/edy_regs_tb.sv
 EXTRA_ARGS += --assert -Wno-fatal
+COMPILE_ARGS += --x-initial unique
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -1,7 +1,7 @@
 # Register header against the RTL packages
 
 REPO := $(abspath ../../..)
-BUILD_DIR ?= $(REPO)/build/xlreg/regs_header
+BUILD_DIR ?= $(REPO)/build/unit/regs_header
 
 .PHONY: all check
 

@@ -1,7 +1,7 @@
 # Unit testbench of the ingress parser (cocotb, Verilator)
 
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
-BUILD_DIR ?= $(REPO_ROOT)/build/rxp/rx_parse
+BUILD_DIR ?= $(REPO_ROOT)/build/unit/rx_parse
 
 SIM ?= verilator
 TOPLEVEL_LANG = verilog

@@ -1,7 +1,7 @@
 # Translation unit tests on Verilator, at both ends of the window count
 
 REPO := $(abspath ../../..)
-BUILD_DIR ?= $(REPO)/build/xlreg/unit_xlate
+BUILD_DIR ?= $(REPO)/build/unit/xlate
 CONFIGS ?= 2 8
 
 .PHONY: all $(addprefix nwin-,$(CONFIGS))
