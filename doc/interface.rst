@@ -526,6 +526,26 @@ seen before that local write has taken effect. Accesses of the two hosts to
 one register or one synchronization-memory word are each atomic, and their
 order is free.
 
+Atomics
+=======
+
+The atomic engine, the lock table and the synchronization memory are not
+built in this release, and AtomicOps through a window or to BAR4 get
+Unsupported Request. The rules below were settled by the protocol model and
+bind the units when they are built.
+
+* At most one atomic is in flight per 64-byte line, native or emulated. A
+  native atomic that times out after it was sent keeps its line locked until
+  its tag leaves quarantine, so a later atomic to the line waits for it.
+* An emulated atomic releases its line once its write has a posted sequence
+  number at the far egress, but returns the old value only after that write
+  has left. If the far link drops first, the atomic ends with Completer Abort.
+* A request that leaves the lock stage or the side queue is stamped again at
+  that moment.
+* Operations of the two hosts on one synchronization-memory word are each
+  atomic and their order is free. A stream of FetchAdds to one word returns
+  distinct values and leaves the exact sum.
+
 Link down
 =========
 

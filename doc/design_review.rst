@@ -1,0 +1,116 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by readers who had
+only the requirements and the plan. Each finding below came with a concrete
+failing case, and each fix is now part of the design. A second reading of the
+plan added the cases marked R2, and the protocol model added the rules listed
+in the protocol model description. The last column names the test or run that
+would have failed on the first plan, or says that none exists yet. The
+results of the latest runs are in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 10 30 14
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - Egress B sends an emulated atomic's short write, or the first piece of a split write, while an earlier long write waits for credit. The sent count reaches a stamp early and a read or MSI-X overtakes the long write.
+     - high, reorder
+     - One posted sequence counter per egress for both posted sources. Posted TLPs leave strictly in sequence order and the sent count moves only at the last piece of a write.
+     - ``test_dr1_split_write_stamp`` (top level), ``test_stamps`` (egress unit)
+   * - DR2
+     - Two emulated FetchAdds to one line. The second leaves the side queue with its old stamp and its read passes the first one's write, so both return 7.
+     - high, corruption
+     - Restamp at side-queue exit and at the atomic engine's read. The lock is released once the write has its sequence number.
+     - not built yet (atomic engine)
+   * - DR3
+     - A native FetchAdd runs without a lock while an emulated one to the same line takes it. One increment is lost.
+     - high, invariant
+     - Every atomic holds the line's lock until it is finished.
+     - not built yet (lock table)
+   * - DR4
+     - Host B stops answering with its link up. Parked same-line atomics time out many periods after acceptance.
+     - high, invariant
+     - The timeout runs from acceptance. Ages move with the request from the crossing queue to the side queue and the tag.
+     - ``test_dr4_timeout_from_acceptance`` (top level), ``test_timeout_short`` (tracker unit)
+   * - DR5
+     - A CAS-128 at window offset size minus 16 has a length of 8 dwords and is rejected by the 4 KiB and window checks.
+     - high, corner case
+     - The extent of an AtomicOp is its operand size in every bound check.
+     - ``test_header_checks`` (parser unit), ``test_error_table`` (top level)
+   * - DR6
+     - Link A drops after egress B has begun a cut-through write from A. No end ever arrives and TX B stops for good.
+     - high, stall
+     - The parser closes an open TLP with a final row tagged bad, and the far packer ends it with ``nullify``.
+     - ``test_dr6_link_down_mid_write`` (top level), ``test_link_down`` (parser and egress units)
+   * - DR7
+     - Host A posts a partial store to a synchronization word, then a FetchAdd to it. The FetchAdd wins the bank and reads stale data.
+     - high, reorder
+     - A local non-posted request waits until its host's earlier local writes are performed.
+     - ``test_dr7_register_write_then_read`` (top level, register variant), ``test_local_order_stamps`` (ordering-queue unit); the synchronization-memory case is not built yet
+   * - DR8
+     - 60 writes of 272 bytes at offset 0x3C fit the credits but need 360 rows against 320.
+     - high, corruption
+     - Posted data buffers hold D/4 + 2H rows.
+     - ``test_dr8_unaligned_writes_fill_buffer`` (top level), ``test_dr8_unaligned_fill`` (ordering-queue unit)
+   * - DR9
+     - A window is enabled and a store to it follows one beat later. The store is translated with the old state.
+     - high, reorder
+     - Translation applies writes to its own state in arrival order, slot 0 before slot 1.
+     - ``test_dr9_window_then_store``
+   * - DR10
+     - Link B drops with a full tag table, 32 parked requests and a full crossing queue while a posted backlog waits at egress A. Aborts at one per cycle take up to 560 cycles.
+     - high, target
+     - Aborts carry no data, skip stamps, are made two per cycle and go first during a flush.
+     - ``test_link_down_full_tags`` (top level), ``test_full_table_far_down`` and ``test_flush_512_tags_in_400_cycles`` (tracker unit)
+   * - DR11
+     - 256 reads of flags at 512-byte-aligned addresses return two per beat, all to bank 0 of the reassembly buffer.
+     - high, corruption
+     - Four banks by row and tag, write staging, writes before reads.
+     - ``test_dr11_reassembly_bank_conflict`` (top level), ``test_staging_worst_order`` (tracker unit)
+   * - DR12
+     - A 512-byte read at offset 0x40 splits at a 512-byte boundary and takes two tags, halving the round-trip cover.
+     - medium, target
+     - Slots of nine rows and splitting from the start of the read.
+     - ``test_dr12_unaligned_512_one_tag`` (top level), ``test_one_tag_per_512_byte_read`` (tracker unit)
+   * - DR13
+     - Back-to-back aligned 512-byte writes with one packer rotator take 9 beats each, 94.4% accepted.
+     - high, target
+     - One rotator per TLP in the beat and two payload rows read per cycle.
+     - ``ThroughputTest`` and ``test_dr13_back_to_back_512`` (top level), ``test_throughput_512`` (egress unit)
+   * - R2-1
+     - MPS is 512 on side A and 256 on side B. The first 256-byte piece of a split write leaves before the source TLP proves bad, and half a bad write lands in node B memory.
+     - high, corruption
+     - A write that needs splitting is sent only after it has been received whole and good.
+     - ``test_r2_split_bad_write`` (top level), ``test_mps_split_256`` (egress unit)
+   * - R2-2
+     - Host A writes a synchronization word through its local FIFO, then a flag to node B through the empty crossing FIFO. Host B sees the flag and its FetchAdd reads the old word.
+     - high, reorder
+     - Crossing writes and crossing requests also wait until their host's earlier local writes are performed.
+     - ``test_local_order_stamps`` (ordering-queue unit); ``test_r2_local_then_crossing`` (top level) needs the scratchpads and fails until the doorbell unit is built
+   * - R2-3
+     - With a 1 us timeout, a timed-out tag is held for one period and reused while the host's late completion is still coming. The late data is returned for the new read.
+     - high, corruption
+     - A tag that ended abnormally is reused only after its late completions arrived, the far link dropped, or a fixed quarantine longer than any accepted latency.
+     - ``test_r2_timed_out_tag_reuse`` (top level), ``test_tag_quarantine`` (tracker unit)
+   * - R2-4
+     - Link A drops and returns while host A's read is outstanding toward B. Host A reuses the tag, and the old completion is forwarded as the new read's data.
+     - high, corruption
+     - Requests of a host whose link drops are orphaned. They finish or time out, but their completions are never sent.
+     - ``test_r2_orphaned_completion`` (top level), ``test_requester_down_orphans`` (tracker unit)
+   * - R2-5
+     - Two lookup-entry writes in consecutive beats meet a one-port lookup RAM that is busy with reads. The one-entry override overflows and an update is lost.
+     - high, corruption
+     - The lookup entries are kept in flops with a read multiplexer per lane, and there is no override.
+     - ``test_r2_lookup_writes_back_to_back`` (top level)
+   * - R2-6
+     - 64 completions of row 0 of their slots arrive back to back and all map to one reassembly bank. A 16-entry staging buffer overflows and valid reads are aborted.
+     - high, corruption
+     - No staging and no overrun drop: two consecutive rows of one lane always fall in different banks, and the short first piece of a second lane goes to per-tag fragment RAMs (see the tracker description).
+     - ``test_r2_staging_worst_order`` (top level), ``test_staging_worst_order`` (tracker unit)
