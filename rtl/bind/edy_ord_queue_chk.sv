@@ -30,7 +30,20 @@ module edy_ord_queue_chk
     input logic                       oq_err_flush_done,
     input logic                       cross_head_valid,
     input logic                       cross_head_ok,
-    input logic                       cross_empty
+    input logic                       cross_empty,
+    input logic      [    PH_ADV-1:0] cross_end_write_hot,
+    input logic      [    PH_ADV-1:0] local_end_write_hot,
+    input logic      [   NPH_ADV-1:0] cross_np_head_hot,
+    input logic      [   NPH_ADV-1:0] local_np_head_hot,
+    input logic      [           5:0] cross_np_head_ptr,
+    input logic      [           5:0] local_np_head_ptr,
+    input logic                       local_row_discard,
+    input logic                       local_row_discard_next,
+    input logic      [           1:0] cross_end_push,
+    input logic      [           1:0] local_end_push,
+    input logic      [   NPH_ADV-1:0] cross_np_write_hot,
+    input logic      [           5:0] cross_np_write_ptr,
+    input logic      [           1:0] slot0_row_hold
 );
 
   logic     [31:0] ph_received_q;
@@ -53,6 +66,7 @@ module edy_ord_queue_chk
   logic            lcq_wait_q;
   tlp_hdr_t        lcq_hdr_q;
   seq_t            seq_count_q;
+  logic            discard_next_q;
   logic            init_done_seen_q;
 
   // Credits the controller consumed, by header class
@@ -219,6 +233,45 @@ module edy_ord_queue_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     oq_err_flush_done |-> err_oq_far_down || cross_empty);
 
+
+  // One-hot pointers
+  a_cross_end_write_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(cross_end_write_hot));
+  a_local_end_write_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(local_end_write_hot));
+  a_cross_np_head_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cross_np_head_hot == NPH_ADV'(1) << cross_np_head_ptr);
+  a_local_np_head_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    local_np_head_hot == NPH_ADV'(1) << local_np_head_ptr);
+  a_cross_np_write_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cross_np_write_hot == NPH_ADV'(1) << cross_np_write_ptr);
+
+  // The staged held row assumes slot 0 never holds beside a slot 1 header
+  a_hold_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(slot0_row_hold != '0 && xl_oq_slot[1].hdr_valid));
+
+  // End lanes fill from lane 0
+  a_cross_end_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cross_end_push + 1'b1));
+  a_local_end_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(local_end_push + 1'b1));
+
+  // The row queue takes its rewound write base from the announced discard
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_next_q <= 1'b0;
+    end else begin
+      discard_next_q <= local_row_discard_next;
+    end
+  end
+
+  a_discard_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) local_row_discard == discard_next_q);
+
 endmodule
 
 bind edy_ord_queue edy_ord_queue_chk u_edy_ord_queue_chk (
@@ -248,7 +301,20 @@ bind edy_ord_queue edy_ord_queue_chk u_edy_ord_queue_chk (
     .oq_err_flush_done(oq_err_flush_done),
     .cross_head_valid(u_cross_post.head_valid_q),
     .cross_head_ok(u_cross_post.head_ok_q),
-    .cross_empty(u_cross_post.fifo_empty)
+    .cross_empty(u_cross_post.fifo_empty),
+    .cross_end_write_hot(u_cross_post.end_write_hot_q),
+    .local_end_write_hot(u_local_post.end_write_hot_q),
+    .cross_np_head_hot(u_cross_np.head_hot_q),
+    .local_np_head_hot(u_local_np.head_hot_q),
+    .cross_np_head_ptr(u_cross_np.u_queue.head_ptr_q),
+    .local_np_head_ptr(u_local_np.u_queue.head_ptr_q),
+    .local_row_discard(u_local_post.fifo_row_discard),
+    .local_row_discard_next(u_local_post.fifo_row_discard_next),
+    .cross_end_push(u_cross_post.fifo_end_push),
+    .local_end_push(u_local_post.fifo_end_push),
+    .cross_np_write_hot(u_cross_np.write_hot_q),
+    .cross_np_write_ptr(u_cross_np.u_queue.write_ptr_q),
+    .slot0_row_hold(u_steer.row_hold[0])
 );
 // verilator lint_on UNUSEDSIGNAL
 // verilator lint_on SYNCASYNCNET

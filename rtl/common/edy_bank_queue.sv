@@ -17,6 +17,7 @@ module edy_bank_queue #(
     input  logic                          clk,
     input  logic                          rst_n,
     input  logic                          queue_discard,
+    input  logic                          queue_discard_next,
     input  logic [N_WRITE-1:0]            queue_push,
     input  logic [N_WRITE-1:0][WIDTH-1:0] queue_wdata,
     input  logic [COUNT_W-1:0]            queue_publish,
@@ -34,6 +35,8 @@ module edy_bank_queue #(
   localparam int unsigned OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned N_FILL = (N_WRITE > N_READ) ? N_WRITE : N_READ;
+  localparam int unsigned FILL_COUNT_W = $clog2(N_FILL + 1);
+  localparam int unsigned N_PICK = 1 << FILL_COUNT_W;
 
   if (DEPTH % N_BANK != 0 || DEPTH < 2 * N_BANK) begin : g_depth_check
     $error("edy_bank_queue needs DEPTH a multiple of four and at least eight");
@@ -71,6 +74,12 @@ module edy_bank_queue #(
   logic [    COUNT_W-1:0]                  discard_count;
   logic [    COUNT_W-1:0]                  pop_count;
   logic [    N_WRITE-1:0][      PTR_W-1:0] push_pos;
+  logic [       N_READ:0][    COUNT_W-1:0] unread_after;
+  logic [     N_PICK-1:0][      PTR_W-1:0] read_ptr_after;
+  logic [       N_READ:0][      PTR_W-1:0] head_ptr_after;
+  logic [    COUNT_W-1:0]                  unread_next;
+  logic [      PTR_W-1:0]                  read_ptr_next;
+  logic [      PTR_W-1:0]                  write_ptr_next;
 
   logic                                    bypass;
   logic [    N_WRITE-1:0]                  bypass_lane;
@@ -81,7 +90,7 @@ module edy_bank_queue #(
   logic [OUT_COUNT_W-1:0]                  out_room;
   logic [     N_READ-1:0]                  read_issue;
   logic                                    issue_chain;
-  logic [    COUNT_W-1:0]                  read_step;
+  logic [     N_PICK-1:0][     N_READ-1:0] issue_by_pushes;
   logic [     N_READ-1:0][      PTR_W-1:0] read_pos;
   logic [     N_BANK-1:0]                  bank_read;
   logic [     N_BANK-1:0][BANK_ADDR_W-1:0] bank_read_addr;
@@ -99,16 +108,24 @@ module edy_bank_queue #(
   logic [     N_FILL-1:0][      WIDTH-1:0] fill_data;
   logic [OUT_COUNT_W-1:0]                  fill_count;
 
-  // Push positions, after any discard
-  assign write_base = queue_discard ? publish_ptr_q : write_ptr_q;
+  // Push positions. The write pointer register already holds the base after
+  // a discard of this cycle, taken from the caller's next discard, so the
+  // late discard stays off the bank selects and the wide write data steering.
+  assign write_base = write_ptr_q;
   assign discard_count = queue_discard ? unpublished_q : '0;
 
-  // Positions from both bases, so a discard only picks one of them
+  always_comb begin
+    if (queue_discard_next) begin
+      write_ptr_next = ptr_add(publish_ptr_q, queue_publish);
+    end else begin
+      write_ptr_next = ptr_add(write_base, push_count);
+    end
+  end
+
   always_comb begin
     push_count = '0;
     for (int i = 0; i < N_WRITE; i++) begin
-      push_pos[i] = queue_discard ? ptr_add(publish_ptr_q, COUNT_W'(i)) :
-          ptr_add(write_ptr_q, COUNT_W'(i));
+      push_pos[i] = ptr_add(write_base, COUNT_W'(i));
       push_count += COUNT_W'(queue_push[i]);
     end
   end
@@ -150,15 +167,33 @@ module edy_bank_queue #(
   // Read prefetch into free banks
   assign out_room = OUT_COUNT_W'(OUT_DEPTH) - out_count_q - inflight_count;
 
+  // Read issue for every count of this cycle's pushes, which fill lanes from
+  // lane 0, so the late push count only picks one
+  always_comb begin
+    for (int j = 0; j < N_READ; j++) begin
+      read_pos[j] = ptr_add(read_ptr_q, COUNT_W'(j));
+    end
+    for (int c = 0; c < N_PICK; c++) begin
+      logic [N_BANK-1:0] bank_busy;
+      bank_busy = '0;
+      for (int i = 0; i < N_WRITE; i++) begin
+        if (i < c) bank_busy[push_pos[i][1:0]] = 1'b1;
+      end
+      issue_chain = 1'b1;
+      for (int j = 0; j < N_READ; j++) begin
+        issue_by_pushes[c][j] = issue_chain && (COUNT_W'(j) < unread_q) &&
+            (OUT_COUNT_W'(j) < out_room) && !bank_busy[read_pos[j][1:0]];
+        issue_chain = issue_by_pushes[c][j];
+      end
+    end
+  end
+
+  assign read_issue = issue_by_pushes[FILL_COUNT_W'(push_count)];
+
   always_comb begin
     bank_read = '0;
     bank_read_addr = '0;
-    issue_chain = 1'b1;
     for (int j = 0; j < N_READ; j++) begin
-      read_pos[j] = ptr_add(read_ptr_q, COUNT_W'(j));
-      read_issue[j] = issue_chain && (COUNT_W'(j) < unread_q) && (OUT_COUNT_W'(j) < out_room) &&
-          !bank_write[read_pos[j][1:0]];
-      issue_chain = read_issue[j];
       if (read_issue[j]) begin
         bank_read[read_pos[j][1:0]] = 1'b1;
         bank_read_addr[read_pos[j][1:0]] = BANK_ADDR_W'(read_pos[j] >> 2);
@@ -244,7 +279,28 @@ module edy_bank_queue #(
   end
 
   // Queue pointers
-  assign read_step = bypass ? queue_publish : COUNT_W'($countones(read_issue));
+  // The unread count and the read and head pointers are formed for every
+  // number of reads issued or entries popped, so the late decisions only pick
+  // one of them. A bypass publishes only entries pushed in this cycle, at most
+  // N_FILL, so its read pointer is picked from the same set.
+  always_comb begin
+    for (int k = 0; k <= N_READ; k++) begin
+      unread_after[k] = (unread_q - COUNT_W'(k)) + queue_publish;
+    end
+    for (int k = 0; k < N_PICK; k++) begin
+      read_ptr_after[k] = ptr_add(read_ptr_q, COUNT_W'(k));
+    end
+    for (int k = 0; k <= N_READ; k++) begin
+      head_ptr_after[k] = ptr_add(head_ptr_q, COUNT_W'(k));
+    end
+    if (bypass) begin
+      unread_next   = unread_q;
+      read_ptr_next = read_ptr_after[FILL_COUNT_W'(queue_publish)];
+    end else begin
+      unread_next   = unread_after[$countones(read_issue)];
+      read_ptr_next = read_ptr_after[$countones(read_issue)];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,13 +312,13 @@ module edy_bank_queue #(
       unpublished_q <= '0;
       unread_q <= '0;
     end else begin
-      write_ptr_q <= ptr_add(write_base, push_count);
+      write_ptr_q <= write_ptr_next;
       publish_ptr_q <= ptr_add(publish_ptr_q, queue_publish);
-      read_ptr_q <= ptr_add(read_ptr_q, read_step);
-      head_ptr_q <= ptr_add(head_ptr_q, pop_count);
+      read_ptr_q <= read_ptr_next;
+      head_ptr_q <= head_ptr_after[$countones(queue_pop)];
       count_q <= count_q - discard_count + push_count - pop_count;
       unpublished_q <= unpublished_q - discard_count + push_count - queue_publish;
-      unread_q <= unread_q + queue_publish - read_step;
+      unread_q <= unread_next;
     end
   end
 

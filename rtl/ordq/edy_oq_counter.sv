@@ -11,6 +11,8 @@ module edy_oq_counter
     input  logic       rst_n,
     input  logic [1:0] count_up,
     input  logic       count_down,
+    input  logic [1:0] count_up_next,
+    input  logic       count_down_next,
     output seq_t       count_value,
     output seq_t       count_plus_one,
     output seq_t       count_plus_two,
@@ -49,28 +51,44 @@ module edy_oq_counter
   logic              carry_last_q;
   logic              borrow_last_q;
   logic [ LOW_W-1:0] low_next;
-  logic              low_top;
-  logic              low_near_top;
   logic              low_bottom;
-  logic              step_up_one;
-  logic              step_up_two;
-  logic              step_down;
+  logic              next_top;
+  logic              next_near_top;
+  logic              next_bottom;
   logic              carry;
   logic              borrow;
+  logic              carry_q;
+  logic              borrow_q;
+  logic              next_up_one;
+  logic              next_up_two;
+  logic              next_down;
   logic [   LOW_W:0] low_one;
   logic [   LOW_W:0] low_two;
 
-  // Low byte and its wrap, decided from flags of the register so that the
-  // step inputs pass only a few gates
-  assign low_top = (low_q == '1);
-  assign low_near_top = (low_q >= LOW_W'((1 << LOW_W) - 2));
-  assign low_bottom = (low_q == '0);
-  assign step_up_one = (count_up == 2'd1 && !count_down) || (count_up == 2'd2 && count_down);
-  assign step_up_two = (count_up == 2'd2) && !count_down;
-  assign step_down = (count_up == 2'd0) && count_down;
-  assign carry = (step_up_one && low_top) || (step_up_two && low_near_top);
-  assign borrow = step_down && low_bottom;
+  // Low byte and its wrap. The wrap of a cycle is decided a cycle ahead from
+  // the caller's next step, which must be the step it registers into
+  // count_up and count_down, because the carry selects every upper flop.
   assign low_next = low_q + LOW_W'(count_up) - LOW_W'(count_down);
+  assign next_top = (low_next == '1);
+  assign next_near_top = (low_next >= LOW_W'((1 << LOW_W) - 2));
+  assign next_bottom = (low_next == '0);
+  assign next_up_one = (count_up_next == 2'd1 && !count_down_next) ||
+      (count_up_next == 2'd2 && count_down_next);
+  assign next_up_two = (count_up_next == 2'd2) && !count_down_next;
+  assign next_down = (count_up_next == 2'd0) && count_down_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carry_q  <= 1'b0;
+      borrow_q <= 1'b0;
+    end else begin
+      carry_q  <= (next_up_one && next_top) || (next_up_two && next_near_top);
+      borrow_q <= next_down && next_bottom;
+    end
+  end
+
+  assign carry  = carry_q;
+  assign borrow = borrow_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,6 +138,7 @@ module edy_oq_counter
   end
 
   // Count and its look-ahead values
+  assign low_bottom = (low_q == '0);
   assign low_one = {1'b0, low_q} + 1'b1;
   assign low_two = {1'b0, low_q} + (LOW_W + 1)'(2);
   assign count_value = {high_q, low_q};

@@ -29,8 +29,12 @@ module edy_oq_credit
   logic [DATA_PEND_W-1:0] data_pend_q;
   logic [HDR_PEND_W-1:0] hdr_total;
   logic [DATA_PEND_W-1:0] data_total;
-  logic [HDR_PEND_W-1:0] hdr_out;
-  logic [DATA_PEND_W-1:0] data_out;
+  logic [HDR_RET_W-1:0] hdr_out;
+  logic [DATA_RET_W-1:0] data_out;
+  logic [HDR_PEND_W-1:0] hdr_rest;
+  logic [DATA_PEND_W-1:0] data_rest;
+  logic hdr_over;
+  logic data_over;
 
   // Frees of a cycle, registered before and after they are summed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -63,10 +67,16 @@ module edy_oq_credit
   end
 
   // Pending credits, drained at the port width
+  // The remainder is added beside the total rather than subtracted from it,
+  // so the drain costs one adder delay.
   assign hdr_total = hdr_pend_q + hdr_sum_q;
   assign data_total = data_pend_q + data_sum_q;
-  assign hdr_out = (hdr_total > HDR_RET_MAX) ? HDR_RET_MAX : hdr_total;
-  assign data_out = (data_total > DATA_RET_MAX) ? DATA_RET_MAX : data_total;
+  assign hdr_rest = hdr_pend_q + hdr_sum_q - HDR_RET_MAX;
+  assign data_rest = data_pend_q + data_sum_q - DATA_RET_MAX;
+  assign hdr_over = (hdr_total > HDR_RET_MAX);
+  assign data_over = (data_total > DATA_RET_MAX);
+  assign hdr_out = hdr_over ? '1 : HDR_RET_W'(hdr_total);
+  assign data_out = data_over ? '1 : DATA_RET_W'(data_total);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,10 +85,10 @@ module edy_oq_credit
       credit_hdr_return <= '0;
       credit_data_return <= '0;
     end else begin
-      hdr_pend_q <= hdr_total - hdr_out;
-      data_pend_q <= data_total - data_out;
-      credit_hdr_return <= HDR_RET_W'(hdr_out);
-      credit_data_return <= DATA_RET_W'(data_out);
+      hdr_pend_q <= hdr_over ? hdr_rest : '0;
+      data_pend_q <= data_over ? data_rest : '0;
+      credit_hdr_return <= hdr_out;
+      credit_data_return <= data_out;
     end
   end
 

@@ -4,9 +4,9 @@
 // AGE_EXPIRED, and the count travels with the request.
 module edy_oq_np_queue
   import edy_pkg::*;
+  import edy_oq_pkg::*;
 #(
     localparam int unsigned NP_DEPTH   = NPH_ADV,
-    localparam int unsigned NP_PTR_W   = $clog2(NP_DEPTH),
     localparam int unsigned NP_COUNT_W = $clog2(NP_DEPTH + 1)
 ) (
     input  logic          clk,
@@ -30,6 +30,7 @@ module edy_oq_np_queue
 
   np_entry_t [           1:0] entry;
   logic                       head_direct;
+  logic                       head_free;
   logic      [           1:0] queue_push;
   np_entry_t [           1:0] queue_wdata;
   logic      [NP_COUNT_W-1:0] queue_count;
@@ -37,27 +38,22 @@ module edy_oq_np_queue
   logic                       queue_valid;
   np_entry_t                  queue_rdata;
   logic                       queue_pop;
-  logic      [  NP_PTR_W-1:0] queue_write_ptr;
-  logic      [  NP_PTR_W-1:0] queue_head_ptr;
 
-  logic      [     AGE_W-1:0] age_q           [NP_DEPTH];
+  logic      [     AGE_W-1:0] age_q        [NP_DEPTH];
   logic                       head_valid_q;
   np_req_t                    head_req_q;
   seq_t                       head_stamp_q;
   logic                       head_ok_q;
   logic      [     AGE_W-1:0] head_age_q;
   logic                       head_take;
+  logic      [  NP_DEPTH-1:0] head_hot_q;
+  logic      [  NP_DEPTH-1:0] write_hot_q;
+  logic      [     AGE_W-1:0] front_age;
 
   function automatic logic [AGE_W-1:0] age_step(input logic [AGE_W-1:0] age, input logic tick);
     return (tick && (age != AGE_EXPIRED)) ? age + 1'b1 : age;
   endfunction
 
-  // Modular compare, as stamps never wrap within the life of an entry
-  function automatic logic stamp_met(input seq_t done, input seq_t stamp);
-    seq_t diff;
-    diff = done - stamp;
-    return !diff[SEQ_W-1];
-  endfunction
 
   // Queue body
   for (genvar i = 0; i < 2; i++) begin : g_entry
@@ -66,9 +62,12 @@ module edy_oq_np_queue
 
   // A request that finds the queue and the head register empty goes straight
   // to the head
-  assign head_direct = np_push[0] && !head_valid_q && !queue_busy;
+  // The lane 0 data select leaves out the push, which keeps the wide mux off
+  // the push to publish path. Lane 0 data only counts when lane 0 pushes.
+  assign head_free = !head_valid_q && !queue_busy;
+  assign head_direct = np_push[0] && head_free;
   assign queue_push = head_direct ? {1'b0, np_push[1]} : np_push;
-  assign queue_wdata[0] = head_direct ? entry[1] : entry[0];
+  assign queue_wdata[0] = head_free ? entry[1] : entry[0];
   assign queue_wdata[1] = entry[1];
 
   // verilator lint_off PINCONNECTEMPTY
@@ -82,6 +81,7 @@ module edy_oq_np_queue
       .clk(clk),
       .rst_n(rst_n),
       .queue_discard(1'b0),
+      .queue_discard_next(1'b0),
       .queue_push(queue_push),
       .queue_wdata(queue_wdata),
       .queue_publish(NP_COUNT_W'($countones(queue_push))),
@@ -89,14 +89,25 @@ module edy_oq_np_queue
       .queue_valid(queue_valid),
       .queue_rdata(queue_rdata),
       .queue_count(queue_count),
-      .queue_write_ptr(queue_write_ptr),
-      .queue_head_ptr(queue_head_ptr)
+      .queue_write_ptr(),
+      .queue_head_ptr()
   );
   // verilator lint_on PINCONNECTEMPTY
 
   assign queue_busy = (queue_count != '0);
 
-  // Ages by queue position
+  // Ages by queue position. The write position is kept one-hot as well, so
+  // the late pushes only gate ready-made position selects.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_hot_q <= NP_DEPTH'(1);
+    end else if (queue_push == 2'b11) begin
+      write_hot_q <= {write_hot_q[NP_DEPTH-3:0], write_hot_q[NP_DEPTH-1-:2]};
+    end else if (queue_push != 2'b00) begin
+      write_hot_q <= {write_hot_q[NP_DEPTH-2:0], write_hot_q[NP_DEPTH-1]};
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int p = 0; p < NP_DEPTH; p++) begin
@@ -104,13 +115,30 @@ module edy_oq_np_queue
       end
     end else begin
       for (int p = 0; p < NP_DEPTH; p++) begin
-        if ((queue_push[0] && queue_write_ptr == NP_PTR_W'(p)) ||
-            (queue_push[1] && NP_PTR_W'(queue_write_ptr + 1'b1) == NP_PTR_W'(p))) begin
+        if ((queue_push[0] && write_hot_q[p]) ||
+            (queue_push[1] && write_hot_q[(p+NP_DEPTH-1)%NP_DEPTH])) begin
           age_q[p] <= '0;
         end else begin
           age_q[p] <= age_step(age_q[p], np_age_tick);
         end
       end
+    end
+  end
+
+  // Age of the queue front through a one-hot copy of the head pointer, to
+  // keep the pointer decode off the head register path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_hot_q <= NP_DEPTH'(1);
+    end else if (queue_pop) begin
+      head_hot_q <= {head_hot_q[NP_DEPTH-2:0], head_hot_q[NP_DEPTH-1]};
+    end
+  end
+
+  always_comb begin
+    front_age = '0;
+    for (int p = 0; p < NP_DEPTH; p++) begin
+      front_age |= age_q[p] & {AGE_W{head_hot_q[p]}};
     end
   end
 
@@ -126,7 +154,7 @@ module edy_oq_np_queue
     end else if (queue_pop) begin
       head_valid_q <= 1'b1;
       head_ok_q <= stamp_met(np_local_done, queue_rdata.stamp);
-      head_age_q <= age_step(age_q[queue_head_ptr], np_age_tick);
+      head_age_q <= age_step(front_age, np_age_tick);
     end else if (head_direct) begin
       head_valid_q <= 1'b1;
       head_ok_q <= stamp_met(np_local_done, entry[0].stamp);

@@ -43,4 +43,27 @@ package edy_oq_pkg;
     logic [WIN_IDX_W-1:0] win;
   } cross_entry_t;
 
+  // Modular stamp compare, as stamps never wrap within the life of an entry.
+  // The borrow into the top bit comes from byte compares combined as a
+  // look-ahead, because a plain subtract ripples right after the queue read.
+  function automatic logic stamp_met(input seq_t done, input seq_t stamp);
+    localparam int unsigned N_BYTE = (SEQ_W - 1 + 7) / 8;
+    logic [N_BYTE*8-1:0] done_low;
+    logic [N_BYTE*8-1:0] stamp_low;
+    logic [N_BYTE-1:0] byte_less;
+    logic [N_BYTE-1:0] byte_equal;
+    logic borrow;
+    done_low  = (N_BYTE * 8)'(done[SEQ_W-2:0]);
+    stamp_low = (N_BYTE * 8)'(stamp[SEQ_W-2:0]);
+    for (int b = 0; b < N_BYTE; b++) begin
+      byte_less[b]  = done_low[b*8+:8] < stamp_low[b*8+:8];
+      byte_equal[b] = done_low[b*8+:8] == stamp_low[b*8+:8];
+    end
+    borrow = 1'b0;
+    for (int b = 0; b < N_BYTE; b++) begin
+      borrow = byte_less[b] || (byte_equal[b] && borrow);
+    end
+    return !(done[SEQ_W-1] ^ stamp[SEQ_W-1] ^ borrow);
+  endfunction
+
 endpackage

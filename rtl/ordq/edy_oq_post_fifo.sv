@@ -5,6 +5,7 @@
 // TLP whose rows are all written, so credits return as its last row leaves.
 module edy_oq_post_fifo
   import edy_pkg::*;
+  import edy_oq_pkg::stamp_met;
 #(
     parameter int unsigned HDR_W = 64,
     parameter bit CHECK_STAMP = 1'b1,
@@ -19,6 +20,7 @@ module edy_oq_post_fifo
     input  logic [            1:0]            fifo_hdr_push,
     input  logic [            1:0][HDR_W-1:0] fifo_hdr_wdata,
     input  logic                              fifo_row_discard,
+    input  logic                              fifo_row_discard_next,
     input  logic [            3:0]            fifo_row_push,
     input  row_t [            3:0]            fifo_row_wdata,
     input  logic [            3:0]            fifo_row_wlast,
@@ -38,7 +40,7 @@ module edy_oq_post_fifo
     output logic                              fifo_tlp_done,
     output logic                              fifo_tlp_bad,
     output logic [            1:0]            fifo_ret_hdr,
-    output logic [            9:0]            fifo_ret_data,
+    output logic [            1:0][      9:0] fifo_ret_data,
     output logic                              fifo_hdr_flushed,
     output logic                              fifo_empty
 );
@@ -54,6 +56,7 @@ module edy_oq_post_fifo
   logic                                  hdr_queue_valid;
   logic     [      HDR_W-1:0]            hdr_queue_rdata;
   logic                                  head_direct;
+  logic                                  head_free;
   logic     [            1:0]            hdr_queue_push;
   logic     [            1:0][HDR_W-1:0] hdr_queue_wdata;
   logic     [      HDR_W-1:0]            head_load;
@@ -90,18 +93,14 @@ module edy_oq_post_fifo
         ROW_PTR_W'(sum - (ROW_PTR_W + 1)'(POST_ROWS)) : ROW_PTR_W'(sum);
   endfunction
 
-  // Modular compare, as stamps never wrap within the life of an entry
-  function automatic logic stamp_met(input seq_t done, input seq_t stamp);
-    seq_t diff;
-    diff = done - stamp;
-    return !diff[SEQ_W-1];
-  endfunction
-
   // Header queue; a header that finds the queue and the head register empty
   // goes straight to the head to keep the cut-through latency at two cycles
-  assign head_direct = fifo_hdr_push[0] && !head_valid_q && (hdr_queue_count == '0);
+  // The lane 0 data select leaves out the push, to keep the wide mux off the
+  // push to publish path
+  assign head_free = !head_valid_q && (hdr_queue_count == '0);
+  assign head_direct = fifo_hdr_push[0] && head_free;
   assign hdr_queue_push = head_direct ? {1'b0, fifo_hdr_push[1]} : fifo_hdr_push;
-  assign hdr_queue_wdata[0] = head_direct ? fifo_hdr_wdata[1] : fifo_hdr_wdata[0];
+  assign hdr_queue_wdata[0] = head_free ? fifo_hdr_wdata[1] : fifo_hdr_wdata[0];
   assign hdr_queue_wdata[1] = fifo_hdr_wdata[1];
 
   // verilator lint_off PINCONNECTEMPTY
@@ -115,6 +114,7 @@ module edy_oq_post_fifo
       .clk(clk),
       .rst_n(rst_n),
       .queue_discard(1'b0),
+      .queue_discard_next(1'b0),
       .queue_push(hdr_queue_push),
       .queue_wdata(hdr_queue_wdata),
       .queue_publish(HDR_COUNT_W'($countones(hdr_queue_push))),
@@ -176,6 +176,7 @@ module edy_oq_post_fifo
       .clk(clk),
       .rst_n(rst_n),
       .queue_discard(fifo_row_discard),
+      .queue_discard_next(fifo_row_discard_next),
       .queue_push(fifo_row_push),
       .queue_wdata(fifo_row_wdata),
       .queue_publish(fifo_row_publish),
@@ -190,29 +191,52 @@ module edy_oq_post_fifo
   // Last-row flags beside the RAM. A flag is written a cycle after its row,
   // to keep the pointer rewind of a discard off the flag decode, and a read
   // takes a flag still waiting to be written first.
-  logic [3:0]                flag_push_q;
-  logic [3:0]                flag_last_q;
-  logic [3:0][ROW_PTR_W-1:0] flag_pos_q;
+  localparam int unsigned FLAG_LOW_W = 4;
+  localparam int unsigned FLAG_LOW_N = 1 << FLAG_LOW_W;
+  localparam int unsigned FLAG_HIGH_N = (POST_ROWS + FLAG_LOW_N - 1) / FLAG_LOW_N;
+
+  logic [3:0]                  flag_push_q;
+  logic [3:0]                  flag_last_q;
+  logic [3:0][  ROW_PTR_W-1:0] flag_pos_q;
+  logic [3:0][ FLAG_LOW_N-1:0] flag_low_hot_q;
+  logic [3:0][FLAG_HIGH_N-1:0] flag_high_hot_q;
+  logic [3:0][  ROW_PTR_W-1:0] flag_pos_next;
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      flag_pos_next[i] = row_ptr_add(row_write_ptr, 2'(i));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flag_push_q <= '0;
+      flag_high_hot_q <= '0;
     end else begin
       flag_push_q <= fifo_row_push;
+      for (int i = 0; i < 4; i++) begin
+        flag_high_hot_q[i] <= fifo_row_push[i] ?
+            FLAG_HIGH_N'(1) << flag_pos_next[i][ROW_PTR_W-1:FLAG_LOW_W] : '0;
+      end
     end
   end
 
+  // Flag positions are also kept split into two one-hot parts, because a
+  // full decode of the registered position drives every flag enable
   always_ff @(posedge clk) begin
     for (int i = 0; i < 4; i++) begin
-      flag_pos_q[i]  <= row_ptr_add(row_write_ptr, 2'(i));
+      flag_pos_q[i] <= flag_pos_next[i];
       flag_last_q[i] <= fifo_row_wlast[i];
+      flag_low_hot_q[i] <= FLAG_LOW_N'(1) << flag_pos_next[i][FLAG_LOW_W-1:0];
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < 4; i++) begin
-      if (flag_push_q[i]) begin
-        row_last_q[flag_pos_q[i]] <= flag_last_q[i];
+      for (int r = 0; r < POST_ROWS; r++) begin
+        if (flag_high_hot_q[i][r/FLAG_LOW_N] && flag_low_hot_q[i][r%FLAG_LOW_N]) begin
+          row_last_q[r] <= flag_last_q[i];
+        end
       end
     end
   end
@@ -246,16 +270,15 @@ module edy_oq_post_fifo
 
   // End queue, one entry per TLP with all rows written. The write position
   // is kept one-hot, so the late pushes only gate ready-made entry selects.
+  // Lane 1 pushes only beside lane 0, so it always takes the next position.
   logic [HDR_DEPTH-1:0] end_write_hot_q;
   logic [HDR_DEPTH-1:0] end_write_hot_next;
-  logic [HDR_DEPTH-1:0] end_second_hot;
 
   assign end_write_hot_next = {end_write_hot_q[HDR_DEPTH-2:0], end_write_hot_q[HDR_DEPTH-1]};
-  assign end_second_hot = fifo_end_push[0] ? end_write_hot_next : end_write_hot_q;
 
   always_ff @(posedge clk) begin
     for (int e = 0; e < HDR_DEPTH; e++) begin
-      if (fifo_end_push[1] && end_second_hot[e]) begin
+      if (fifo_end_push[1] && end_write_hot_next[e]) begin
         end_mem[e] <= '{bad: fifo_end_bad[1], credits: fifo_end_credits[1]};
       end else if (fifo_end_push[0] && end_write_hot_q[e]) begin
         end_mem[e] <= '{bad: fifo_end_bad[0], credits: fifo_end_credits[0]};
@@ -290,16 +313,12 @@ module edy_oq_post_fifo
   assign fifo_tlp_done = (end_count_q != '0);
   assign fifo_tlp_bad  = fifo_tlp_done && end_head[0].bad;
 
-  // Credits of TLPs whose last row left
+  // Credits of TLPs whose last row left, one lane per TLP and summed later
   always_comb begin
-    fifo_ret_hdr  = 2'($countones(end_pop));
-    fifo_ret_data = '0;
-    if (end_pop[0]) begin
-      fifo_ret_data = 10'(end_head[0].credits);
-    end
-    if (end_pop[1]) begin
-      fifo_ret_data += end_pop[0] ? 10'(end_head[1].credits) : 10'(end_head[0].credits);
-    end
+    fifo_ret_hdr[0]  = end_pop != 2'b00;
+    fifo_ret_hdr[1]  = end_pop == 2'b11;
+    fifo_ret_data[0] = fifo_ret_hdr[0] ? 10'(end_head[0].credits) : '0;
+    fifo_ret_data[1] = fifo_ret_hdr[1] ? 10'(end_head[1].credits) : '0;
   end
 
   assign fifo_empty = !head_valid_q && (hdr_queue_count == '0) && (row_queue_count == '0);

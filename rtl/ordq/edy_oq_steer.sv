@@ -6,17 +6,19 @@ module edy_oq_steer
   import edy_pkg::*;
   import edy_oq_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  xl_slot_t   [N_SLOT-1:0] xl_oq_slot,
-    output slot_step_t [N_SLOT-1:0] steer_step,
-    output logic                    steer_local_discard,
-    output logic       [       1:0] steer_cross_starts,
-    output logic                    steer_cross_open,
-    output logic       [       1:0] steer_drop_posted_hdr,
-    output logic       [       9:0] steer_drop_posted_data,
-    output logic       [       1:0] steer_drop_np_hdr,
-    output logic       [       9:0] steer_drop_np_data
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  xl_slot_t   [N_SLOT-1:0]      xl_oq_slot,
+    output slot_step_t [N_SLOT-1:0]      steer_step,
+    output logic                         steer_local_discard,
+    output logic                         steer_local_discard_next,
+    output logic       [       1:0]      steer_cross_starts,
+    output logic       [       1:0]      steer_local_hdrs,
+    output logic                         steer_cross_open,
+    output logic       [N_SLOT-1:0]      steer_drop_posted_hdr,
+    output logic       [N_SLOT-1:0][9:0] steer_drop_posted_data,
+    output logic       [N_SLOT-1:0]      steer_drop_np_hdr,
+    output logic       [N_SLOT-1:0][9:0] steer_drop_np_data
 );
 
   typedef enum logic [2:0] {
@@ -34,8 +36,8 @@ module edy_oq_steer
     logic              class_posted;
     logic              class_np;
     logic [8:0]        credits;
-    logic [ROWS_W-1:0] cap;
-    logic [ROWS_W-1:0] rows_seen;
+    logic [ROWS_W-1:0] rows_left;
+    logic [1:0]        rows_seen;
     logic [ROWS_W-1:0] rows_pushed;
     logic              held;
     logic [255:0]      operand;
@@ -60,6 +62,12 @@ module edy_oq_steer
     return ROWS_W'((13'(start) + {length_dw(length), 2'b00} + 13'd63) >> 6);
   endfunction
 
+  // Payload reaches past its first count rows
+  function automatic logic rows_beyond(input logic [5:0] start, input logic [9:0] length,
+                                       input int unsigned count);
+    return (13'(start) + {length_dw(length), 2'b00}) > 13'(64 * count);
+  endfunction
+
   function automatic tlp_ctx_t ctx_start(input logic [2:1] fmt, input logic [4:0] typ,
                                          input logic [9:0] length, input logic [5:0] start,
                                          input dest_e dest);
@@ -74,7 +82,7 @@ module edy_oq_steer
     fresh.class_posted = posted;
     fresh.class_np = !posted && !cpl;
     fresh.credits = data ? data_credits(length_dw(length)) : '0;
-    fresh.cap = rows_expected(start, length);
+    fresh.rows_left = rows_expected(start, length);
     if (cpl) begin
       fresh.target = TARGET_NONE;
     end else if (posted) begin
@@ -99,44 +107,47 @@ module edy_oq_steer
     return fresh;
   endfunction
 
-  // Operand bytes that a row of the payload holds, in TLP byte order
-  function automatic logic [255:0] operand_piece(input row_t row, input logic [ROWS_W-1:0] index,
+  // Operand bytes of the first two payload rows, in TLP byte order
+  function automatic logic [255:0] operand_bytes(input row_t first_row, input row_t second_row,
                                                  input logic [3:0] start_dw);
     logic [2*ROW_W-1:0] window;
-    if (index == '0) begin
-      window = {{ROW_W{1'b0}}, row};
-    end else if (index == ROWS_W'(1)) begin
-      window = {row, {ROW_W{1'b0}}};
-    end else begin
-      window = '0;
-    end
+    window = {second_row, first_row};
     return window[32*start_dw+:256];
   endfunction
 
   // Open TLP, continued by slot 0 of later cycles
-  logic                                                   open_valid_q;
-  tlp_ctx_t                                               open_ctx_q;
-  tlp_info_t                                              open_info_q;
-  row_t                                                   held_row_q;
+  logic                                       open_valid_q;
+  tlp_ctx_t                                   open_ctx_q;
+  tlp_info_t                                  open_info_q;
+  row_t                                       held_row_q;
+  row_t                                       hold_stage_q;
+  logic                                       hold_stage_valid_q;
+  row_t                                       hold_candidate;
+  row_t                                       held_row;
 
-  logic       [N_SLOT-1:0]                                active;
-  tlp_ctx_t   [N_SLOT-1:0]                                ctx;
-  tlp_info_t  [N_SLOT-1:0]                                info;
-  logic       [N_SLOT-1:0]                                slot_eop;
-  logic       [N_SLOT-1:0]                                slot_bad;
-  logic       [N_SLOT-1:0][ROWS_PER_SLOT-1:0]             row_in;
-  logic       [N_SLOT-1:0][ROWS_PER_SLOT-1:0][ROWS_W-1:0] row_index;
-  logic       [N_SLOT-1:0][ROWS_PER_SLOT-1:0]             row_keep;
-  logic       [N_SLOT-1:0][ROWS_PER_SLOT-1:0]             row_normal;
-  logic       [N_SLOT-1:0][ROWS_PER_SLOT-1:0]             row_hold;
-  logic       [N_SLOT-1:0]                                row_extra;
-  logic       [N_SLOT-1:0]                                local_bad_end;
-  logic       [N_SLOT-1:0][            255:0]             operand;
-  tlp_ctx_t   [N_SLOT-1:0]                                ctx_next;
-  row_t       [N_SLOT-1:0]                                hold_row;
-  slot_step_t [N_SLOT-1:0]                                step;
-  logic       [N_SLOT-1:0]                                drop_posted;
-  logic       [N_SLOT-1:0]                                drop_np;
+  logic       [N_SLOT-1:0]                    active;
+  tlp_ctx_t   [N_SLOT-1:0]                    ctx;
+  tlp_info_t  [N_SLOT-1:0]                    info;
+  logic       [N_SLOT-1:0]                    slot_eop;
+  logic       [N_SLOT-1:0]                    slot_bad;
+  logic       [N_SLOT-1:0][ROWS_PER_SLOT-1:0] row_in;
+  row_t       [N_SLOT-1:0][ROWS_PER_SLOT-1:0] row_gated;
+  row_t                                       open_first_row;
+  row_t                                       open_second_row;
+  logic       [N_SLOT-1:0][              2:0] left_over;
+  logic       [N_SLOT-1:0][              1:0] rows_taken;
+  logic       [N_SLOT-1:0][       ROWS_W-1:0] pushed_one;
+  logic       [N_SLOT-1:0][       ROWS_W-1:0] pushed_two;
+  logic       [N_SLOT-1:0][ROWS_PER_SLOT-1:0] row_keep;
+  logic       [N_SLOT-1:0][ROWS_PER_SLOT-1:0] row_normal;
+  logic       [N_SLOT-1:0][ROWS_PER_SLOT-1:0] row_hold;
+  logic       [N_SLOT-1:0]                    row_extra;
+  logic       [N_SLOT-1:0]                    local_bad_end;
+  logic       [N_SLOT-1:0][            255:0] operand;
+  tlp_ctx_t   [N_SLOT-1:0]                    ctx_next;
+  slot_step_t [N_SLOT-1:0]                    step;
+  logic       [N_SLOT-1:0]                    drop_posted;
+  logic       [N_SLOT-1:0]                    drop_np;
 
   // Slot contexts
   always_comb begin
@@ -170,6 +181,25 @@ module edy_oq_steer
     end
   end
 
+  // Rows still allowed, as flags over 0, 1 and 2
+  // A fresh header takes the flags from its own length rather than through
+  // the context mux, because the full row count comes too late for the row
+  // decisions.
+  always_comb begin
+    for (int s = 0; s < N_SLOT; s++) begin
+      if (xl_oq_slot[s].hdr_valid) begin
+        for (int k = 0; k < 3; k++) begin
+          left_over[s][k] =
+              rows_beyond(xl_oq_slot[s].info.hdr.addr[5:0], xl_oq_slot[s].info.hdr.length, k);
+        end
+      end else begin
+        for (int k = 0; k < 3; k++) begin
+          left_over[s][k] = (ctx[s].rows_left > ROWS_W'(k));
+        end
+      end
+    end
+  end
+
   // Row decisions: a row at the cap waits for the end, rows past it are dropped
   always_comb begin
     for (int s = 0; s < N_SLOT; s++) begin
@@ -178,23 +208,35 @@ module edy_oq_steer
       local_bad_end[s] = (ctx[s].target == TARGET_LOCAL_POST) && slot_eop[s] && slot_bad[s];
       for (int i = 0; i < ROWS_PER_SLOT; i++) begin
         row_in[s][i] = active[s] && xl_oq_slot[s].row_valid[i];
-        row_index[s][i] = ctx[s].rows_seen + ROWS_W'(i);
-        row_keep[s][i] = posted_target && row_in[s][i] && (row_index[s][i] < ctx[s].cap);
+        row_gated[s][i] = row_in[s][i] ? xl_oq_slot[s].row[i] : '0;
+        row_keep[s][i] = posted_target && row_in[s][i] && left_over[s][i];
         row_normal[s][i] = row_keep[s][i] && !local_bad_end[s] &&
-            ((row_index[s][i] + 1'b1 < ctx[s].cap) || slot_eop[s]);
-        row_hold[s][i] = row_keep[s][i] && (row_index[s][i] + 1'b1 == ctx[s].cap) && !slot_eop[s];
+            (left_over[s][i+1] || slot_eop[s]);
+        row_hold[s][i] = row_keep[s][i] && !left_over[s][i+1] && !slot_eop[s];
       end
 
       // An end without a written row writes the held row or a filler
       row_extra[s] = posted_target && slot_eop[s] && !local_bad_end[s] && !row_normal[s][0];
-      hold_row[s]  = row_hold[s][1] ? xl_oq_slot[s].row[1] : xl_oq_slot[s].row[0];
+    end
+  end
 
-      operand[s]   = ctx[s].operand;
-      for (int i = 0; i < ROWS_PER_SLOT; i++) begin
-        if (row_in[s][i]) begin
-          operand[s] |=
-              operand_piece(xl_oq_slot[s].row[i], row_index[s][i], info[s].info.hdr.addr[5:2]);
-        end
+  // Operands
+  // A fresh header shifts by its own address and an open TLP by the
+  // registered one, and only the result is picked, to keep the address mux
+  // off the wide shifter selects.
+  always_comb begin
+    open_first_row = (open_ctx_q.rows_seen == 2'd0) ? row_gated[0][0] : '0;
+    open_second_row = (open_ctx_q.rows_seen == 2'd0) ? row_gated[0][1] :
+        (open_ctx_q.rows_seen == 2'd1) ? row_gated[0][0] : '0;
+    for (int s = 0; s < N_SLOT; s++) begin
+      if (xl_oq_slot[s].hdr_valid) begin
+        operand[s] =
+            operand_bytes(row_gated[s][0], row_gated[s][1], xl_oq_slot[s].info.hdr.addr[5:2]);
+      end else if (s == 0) begin
+        operand[s] = open_ctx_q.operand |
+            operand_bytes(open_first_row, open_second_row, open_info_q.info.hdr.addr[5:2]);
+      end else begin
+        operand[s] = '0;
       end
     end
   end
@@ -212,7 +254,7 @@ module edy_oq_steer
       step[s].row_push[1] = row_normal[s][1];
       step[s].row_last[1] = slot_eop[s] && row_normal[s][1];
       step[s].row_last[0] = slot_eop[s] && step[s].row_push[0] && !row_normal[s][1];
-      step[s].row[0] = (row_extra[s] && ctx[s].held) ? held_row_q : xl_oq_slot[s].row[0];
+      step[s].row[0] = (row_extra[s] && ctx[s].held) ? held_row : xl_oq_slot[s].row[0];
       step[s].row[1] = xl_oq_slot[s].row[1];
       step[s].cross_rows = (target == TARGET_CROSS_POST);
       step[s].local_rows = (target == TARGET_LOCAL_POST);
@@ -222,8 +264,15 @@ module edy_oq_steer
       step[s].local_end = step[s].local_hdr;
       step[s].end_bad = slot_bad[s];
       step[s].credits = ctx[s].credits;
-      step[s].local_publish = step[s].local_hdr ?
-          ctx[s].rows_pushed + ROWS_W'(step[s].row_push[0]) + ROWS_W'(step[s].row_push[1]) : '0;
+      if (!step[s].local_hdr) begin
+        step[s].local_publish = '0;
+      end else if (step[s].row_push == 2'b11) begin
+        step[s].local_publish = pushed_two[s];
+      end else if (step[s].row_push != 2'b00) begin
+        step[s].local_publish = pushed_one[s];
+      end else begin
+        step[s].local_publish = ctx[s].rows_pushed;
+      end
       step[s].cross_np = good_end && (target == TARGET_CROSS_NP);
       step[s].local_np = good_end && (target == TARGET_LOCAL_NP);
       step[s].info = info[s];
@@ -248,36 +297,60 @@ module edy_oq_steer
     end
   end
 
+  assign steer_local_discard_next = local_bad_end[0];
+
   // Crossing writes counted as they arrive
   assign steer_cross_starts = {step[1].cross_hdr, step[0].cross_hdr};
 
+  // Local headers of the next cycle, for the carry look-ahead of the
+  // enqueued count
+  assign steer_local_hdrs = {step[1].local_hdr, step[0].local_hdr};
+
   // Credits of TLPs dropped at their end
   always_comb begin
-    steer_drop_posted_hdr = '0;
-    steer_drop_posted_data = '0;
-    steer_drop_np_hdr = '0;
-    steer_drop_np_data = '0;
     for (int s = 0; s < N_SLOT; s++) begin
-      if (drop_posted[s]) begin
-        steer_drop_posted_hdr += 2'd1;
-        steer_drop_posted_data += 10'(ctx[s].credits);
-      end
-      if (drop_np[s]) begin
-        steer_drop_np_hdr += 2'd1;
-        steer_drop_np_data += 10'(ctx[s].credits);
-      end
+      steer_drop_posted_hdr[s] = drop_posted[s];
+      steer_drop_posted_data[s] = drop_posted[s] ? 10'(ctx[s].credits) : '0;
+      steer_drop_np_hdr[s] = drop_np[s];
+      steer_drop_np_data[s] = drop_np[s] ? 10'(ctx[s].credits) : '0;
+    end
+  end
+
+  // Pushed rows plus one and two, added from the register before the
+  // header mux
+  always_comb begin
+    for (int s = 0; s < N_SLOT; s++) begin
+      logic [ROWS_W-1:0] open_pushed;
+      open_pushed   = (s == 0) ? open_ctx_q.rows_pushed : '0;
+      pushed_one[s] = xl_oq_slot[s].hdr_valid ? ROWS_W'(1) : open_pushed + ROWS_W'(1);
+      pushed_two[s] = xl_oq_slot[s].hdr_valid ? ROWS_W'(2) : open_pushed + ROWS_W'(2);
     end
   end
 
   // Context after this cycle
+  // Rows past the count are not counted as seen, and the seen count stops at
+  // two since only the first two rows carry operand bytes.
   always_comb begin
     for (int s = 0; s < N_SLOT; s++) begin
-      logic [ROWS_W:0] seen;
-      seen = {1'b0, ctx[s].rows_seen} + (ROWS_W + 1)'(row_in[s][0]) + (ROWS_W + 1)'(row_in[s][1]);
+      logic [1:0] rows_arrived;
+      logic [2:0] seen;
+      rows_arrived = 2'(row_in[s][0]) + 2'(row_in[s][1]);
+      if (!left_over[s][0]) begin
+        rows_taken[s] = 2'd0;
+      end else if (!left_over[s][1] && rows_arrived == 2'd2) begin
+        rows_taken[s] = 2'd1;
+      end else begin
+        rows_taken[s] = rows_arrived;
+      end
+      seen = 3'(ctx[s].rows_seen) + 3'(rows_taken[s]);
       ctx_next[s] = ctx[s];
-      ctx_next[s].rows_seen = (seen > {1'b0, ctx[s].cap}) ? ctx[s].cap : ROWS_W'(seen);
-      ctx_next[s].rows_pushed = ctx[s].rows_pushed + ROWS_W'(step[s].row_push[0]) +
-          ROWS_W'(step[s].row_push[1]);
+      ctx_next[s].rows_left = ctx[s].rows_left - ROWS_W'(rows_taken[s]);
+      ctx_next[s].rows_seen = (seen > 3'd2) ? 2'd2 : seen[1:0];
+      if (step[s].row_push == 2'b11) begin
+        ctx_next[s].rows_pushed = pushed_two[s];
+      end else if (step[s].row_push != 2'b00) begin
+        ctx_next[s].rows_pushed = pushed_one[s];
+      end
       ctx_next[s].held = ctx[s].held || (row_hold[s] != '0);
       ctx_next[s].operand = operand[s];
     end
@@ -305,12 +378,37 @@ module edy_oq_steer
     end else if (xl_oq_slot[0].hdr_valid) begin
       open_info_q <= info[0];
     end
-    if (row_hold[1] != '0) begin
-      held_row_q <= hold_row[1];
-    end else if (row_hold[0] != '0) begin
-      held_row_q <= hold_row[0];
+  end
+
+  // Held row
+  // Every cycle stages the row that a hold would keep, and the hold decision
+  // is registered beside it, so the late decision drives no 512-bit enable.
+  // Only slot 1 can hold while it carries a header, and a slot holds its
+  // row 1 exactly when two or more rows are still allowed.
+  always_comb begin
+    if (xl_oq_slot[1].hdr_valid) begin
+      hold_candidate = left_over[1][1] ? xl_oq_slot[1].row[1] : xl_oq_slot[1].row[0];
+    end else begin
+      hold_candidate = left_over[0][1] ? xl_oq_slot[0].row[1] : xl_oq_slot[0].row[0];
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_stage_valid_q <= 1'b0;
+    end else begin
+      hold_stage_valid_q <= (row_hold[0] != '0) || (row_hold[1] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    hold_stage_q <= hold_candidate;
+    if (hold_stage_valid_q) begin
+      held_row_q <= hold_stage_q;
+    end
+  end
+
+  assign held_row = hold_stage_valid_q ? hold_stage_q : held_row_q;
 
   assign steer_cross_open = open_valid_q && (open_ctx_q.target == TARGET_CROSS_POST);
 

@@ -49,12 +49,14 @@ module edy_ord_queue
 
   slot_step_t   [     N_SLOT-1:0]                                 slot_step;
   logic                                                           local_discard;
+  logic                                                           local_discard_next;
   logic         [            1:0]                                 cross_starts;
+  logic         [            1:0]                                 local_hdrs;
   logic                                                           cross_open;
-  logic         [            1:0]                                 drop_posted_hdr;
-  logic         [            9:0]                                 drop_posted_data;
-  logic         [            1:0]                                 drop_np_hdr;
-  logic         [            9:0]                                 drop_np_data;
+  logic         [     N_SLOT-1:0]                                 drop_posted_hdr;
+  logic         [     N_SLOT-1:0][                           9:0] drop_posted_data;
+  logic         [     N_SLOT-1:0]                                 drop_np_hdr;
+  logic         [     N_SLOT-1:0][                           9:0] drop_np_data;
 
   // Queue write ports
   logic         [            1:0]                                 cross_hdr_lane;
@@ -87,9 +89,9 @@ module edy_ord_queue
   logic                                                           cross_hdr_flushed;
   logic                                                           cross_empty;
   logic         [            1:0]                                 cross_ret_hdr;
-  logic         [            9:0]                                 cross_ret_data;
+  logic         [            1:0][                           9:0] cross_ret_data;
   logic         [            1:0]                                 local_ret_hdr;
-  logic         [            9:0]                                 local_ret_data;
+  logic         [            1:0][                           9:0] local_ret_data;
   logic                                                           cross_np_ret_hdr;
   logic         [            8:0]                                 cross_np_ret_data;
   logic                                                           local_np_ret_hdr;
@@ -138,7 +140,9 @@ module edy_ord_queue
       .xl_oq_slot(xl_oq_slot),
       .steer_step(slot_step),
       .steer_local_discard(local_discard),
+      .steer_local_discard_next(local_discard_next),
       .steer_cross_starts(cross_starts),
+      .steer_local_hdrs(local_hdrs),
       .steer_cross_open(cross_open),
       .steer_drop_posted_hdr(drop_posted_hdr),
       .steer_drop_posted_data(drop_posted_data),
@@ -154,6 +158,8 @@ module edy_ord_queue
       .rst_n(rst_n),
       .count_up(2'(slot_step[0].local_hdr) + 2'(slot_step[1].local_hdr)),
       .count_down(1'b0),
+      .count_up_next(2'(local_hdrs[0]) + 2'(local_hdrs[1])),
+      .count_down_next(1'b0),
       .count_value(local_enq),
       .count_plus_one(local_enq_one),
       .count_plus_two(),
@@ -274,6 +280,7 @@ module edy_ord_queue
       .fifo_hdr_push(cross_hdr_lane),
       .fifo_hdr_wdata(cross_hdr_word),
       .fifo_row_discard(1'b0),
+      .fifo_row_discard_next(1'b0),
       .fifo_row_push(cross_row_lane),
       .fifo_row_wdata(cross_row_data),
       .fifo_row_wlast(cross_row_last),
@@ -313,6 +320,7 @@ module edy_ord_queue
       .fifo_hdr_push(local_hdr_lane),
       .fifo_hdr_wdata(local_hdr_data),
       .fifo_row_discard(local_discard),
+      .fifo_row_discard_next(local_discard_next),
       .fifo_row_push(local_row_lane),
       .fifo_row_wdata(local_row_data),
       .fifo_row_wlast(local_row_last),
@@ -378,23 +386,34 @@ module edy_ord_queue
   end
 
   // Credit returns, dropped TLPs included
+  // Returns and drops enter per lane, so their sum is taken after the first
+  // register
   edy_oq_credit #(
-      .N_SOURCE(3)
+      .N_SOURCE(6)
   ) u_posted_credit (
       .clk(clk),
       .rst_n(rst_n),
-      .credit_hdr_free({cross_ret_hdr, local_ret_hdr, drop_posted_hdr}),
+      .credit_hdr_free({
+        2'(cross_ret_hdr[1]),
+        2'(cross_ret_hdr[0]),
+        2'(local_ret_hdr[1]),
+        2'(local_ret_hdr[0]),
+        2'(drop_posted_hdr[1]),
+        2'(drop_posted_hdr[0])
+      }),
       .credit_data_free({cross_ret_data, local_ret_data, drop_posted_data}),
       .credit_hdr_return(oq_ctl_ph_return),
       .credit_data_return(oq_ctl_pd_return)
   );
 
   edy_oq_credit #(
-      .N_SOURCE(3)
+      .N_SOURCE(4)
   ) u_np_credit (
       .clk(clk),
       .rst_n(rst_n),
-      .credit_hdr_free({2'(cross_np_ret_hdr), 2'(local_np_ret_hdr), drop_np_hdr}),
+      .credit_hdr_free({
+        2'(cross_np_ret_hdr), 2'(local_np_ret_hdr), 2'(drop_np_hdr[1]), 2'(drop_np_hdr[0])
+      }),
       .credit_data_free({10'(cross_np_ret_data), 10'(local_np_ret_data), drop_np_data}),
       .credit_hdr_return(oq_ctl_nph_return),
       .credit_data_return(oq_ctl_npd_return)
@@ -423,6 +442,8 @@ module edy_ord_queue
       .rst_n(rst_n),
       .count_up(start_count_q),
       .count_down(flushed_q),
+      .count_up_next(start_count),
+      .count_down_next(cross_hdr_flushed),
       .count_value(seq_count),
       .count_plus_one(seq_count_one),
       .count_plus_two(seq_count_two),
@@ -461,6 +482,8 @@ module edy_ord_queue
       .rst_n(rst_n),
       .count_up({1'b0, local_done_step_q}),
       .count_down(1'b0),
+      .count_up_next({1'b0, regs_oq_post_done}),
+      .count_down_next(1'b0),
       .count_value(local_done),
       .count_plus_one(),
       .count_plus_two(),
@@ -472,6 +495,8 @@ module edy_ord_queue
       .rst_n(rst_n),
       .count_up({1'b0, post_take_q}),
       .count_down(1'b0),
+      .count_up_next({1'b0, oq_tx_post_valid && tx_oq_post_ready}),
+      .count_down_next(1'b0),
       .count_value(),
       .count_plus_one(post_seq_one),
       .count_plus_two(post_seq_two),
