@@ -9,7 +9,9 @@ read a tag of the bridge, checks the far host's completions and decides when
 each piece may go back to the requester. It holds the per-tag state itself and
 uses two submodules, the splitter (``edy_np_split``) and the completion checks
 of both lanes (``edy_np_match``). The rewriter owns the reassembly buffer and
-builds the completions toward the requester.
+builds the completions toward the requester. Both sides' configuration
+inputs are registered where they enter ``edy_np_path``, so a change applies
+one cycle later.
 
 Requests and tags
 -----------------
@@ -31,13 +33,18 @@ offset 0x40 is one piece, so 256 tags carry 256 such reads. A 1 KiB read at
 0x3FF and 0x400 to 0x43F.
 
 Each piece takes one tag from a free bitmap, through a two-stage picker that
-registers the lowest free index of every group of 16 tags. Tags of 256 and up
-are offered only while the far side's 10-bit tag enable is set. A forwarded
+registers the lowest free index of every group of 16 tags. The picked tag is
+held in a register until a piece takes it, and a lower tag that comes free
+replaces it, so issuing a piece starts from flops. Tags of 256 and up are
+offered only while the far side's 10-bit tag enable is set. The size, byte
+enables and byte count of the next piece are also worked out one step ahead. A forwarded
 piece carries the far side's bus/device/function as requester ID, its tag, a
 3DW or 4DW header chosen from its address, TD clear, and the posted count of
 its own ingress queue as stamp. The pieces of one read form a chain, and only
 the piece at the head of the chain can be handed to the rewriter, so the
-requester sees its data in address order.
+requester sees its data in address order. A piece ready for the rewriter
+passes two stages: the first reads its record and state, and the second holds
+them in flops until the rewriter takes the command.
 
 Per tag we keep the check fields (bytes still expected and the position of
 the next byte) and a rewrite record (requester ID and tag, TC, attributes, the
@@ -54,6 +61,15 @@ lower address and byte count equal what the tag still expects, and its length
 either covers exactly the remaining bytes or ends on the far side's RCB. The
 state is advanced at the header, and the piece counts as landed at the final
 completion's end if that end is good.
+
+The outcome of both lanes is registered and applied to the tag state one
+cycle later, which keeps the 512-way write decode off the check. A lookup in
+the meantime lays the registered outcome over what it reads from the tag state,
+so two completions of one tag in consecutive beats still see each other. The
+error events of the lanes are registered as well. Lane 1 is checked twice,
+against the tag state and against that state after lane 0's completion of the
+same tag, beside lane 0's own check, and lane 0's outcome only picks the
+answer.
 
 .. list-table::
    :header-rows: 1
@@ -100,7 +116,10 @@ This is why there is no write staging and no overrun drop. The worst order of
 review case 6 (256 four-byte reads answered two per beat, tags 0, 4, 8 and so
 on) puts the lane 0 writes one per cycle into one bank and the lane 1 writes
 into the head fragment RAM, so nothing ever waits. Bank reads by the rewriter
-yield to writes and simply retry.
+yield to writes and simply retry. The rewriter registers the bank, address and
+row of each write and performs it a cycle later, so the RAM pins start from
+flops. A row is read only after its piece has landed, several cycles after
+its write.
 
 Rewriter
 --------
@@ -152,10 +171,47 @@ requester.
 
 Far side down. While ``err_trk_cpl_down`` is high every outstanding piece ends
 with Completer Abort, the pieces not yet taken by the egress are withdrawn,
-and new requests are answered without a tag. The aborts leave at one per cycle,
-so a full table of 256 single-piece reads is answered within about 270 cycles.
-``trk_err_flush_done`` is high when no piece is left that has not been handed
-to the rewriter.
+and new requests are answered without a tag. Most of these aborts take the
+abort path below at two per cycle, so a full table of 512 single-piece reads is
+answered within 260 cycles. ``trk_err_flush_done`` is high when no piece is
+left that has not been handed to the rewriter.
+
+Abort path
+----------
+
+A read whose first piece ends by the bridge's own decision (far side down, bad
+completion, bad end) before anything of it was handed to the rewriter needs a
+single data-less completion, and nothing of that read can be ahead of it. We
+send such aborts on a header-only path of their own. Two pickers, one over the
+even tags and one over the odd tags, each feed a one-entry stage, so two aborts
+leave per cycle. A request that the splitter answers without a tag, because
+the far side went down or it expired before any piece went out, takes a lane
+that neither stage uses. The rewriter builds the headers like any other end and
+hands the pair to the egress, which packs both into one beat ahead of its other
+traffic.
+
+Every other end stays on the service path, behind its read's earlier
+completions. That covers the end of a later piece after forwarded ones, a
+status completion from the far host (it keeps its stamp), a timeout (it is
+logged) and a tagless abort for the rest of a request after a served piece. A piece sitting in a service
+stage is hidden from the other pickers, and the splitter does not link a new
+piece to one that any stage holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``rw_tx_abort_valid[1:0]``
+     - out
+     - Entry 1 is valid only with entry 0.
+   * - ``rw_tx_abort[1:0]``
+     - out
+     - ``cpl_out_t`` with ``no_stamp`` set, 3DW without data
+   * - ``tx_rw_abort_ready``
+     - in
+     - The egress takes every valid entry. It must have room for two.
 
 In-flight counts
 ----------------
@@ -164,7 +220,9 @@ Each window of the requester side has a 16-bit count, raised by
 ``oq_trk_inflight_inc`` and lowered when a read's last completion (or abort)
 is handed to the rewriter, or when an orphaned read finishes. It is read at
 ``REG_WIN_BASE + 32 * w + WIN_OFS_INFLIGHT`` one cycle after the request, and
-any other address in the tracker's reach reads 0.
+any other address in the tracker's reach reads 0. The steps of a cycle are
+counted per window and added in the next cycle, so a count lags its events by
+one cycle.
 
 Tracker to rewriter
 -------------------
@@ -181,10 +239,34 @@ Tracker to rewriter
    * - ``trk_rw_cmd_valid``, ``trk_rw_cmd``, ``rw_trk_cmd_ready``
      - One piece per cycle: forward its data, end the read with a status, or drop it, with the
        rewrite record. The command may change until it is taken.
+   * - ``rw_trk_rows_read``
+     - The forwarded piece in progress has had all its rows read from the banks. Until then its
+       tag is not released, because a new piece on that tag would overwrite the rows while the
+       egress holds the rewriter back.
+   * - ``trk_rw_abort_valid[1:0]``, ``trk_rw_abort[1:0]``, ``rw_trk_abort_ready``
+     - Aborts of the even and the odd stage, with their rewrite record and status. Both valid
+       entries are taken together.
 
-Known limits
-------------
+Results
+-------
 
-The rewriter hands the egress one completion header per cycle, so a full table
-of 512 tags toward a failed side takes about 530 cycles to answer, above the
-400-cycle target. Meeting it needs a second header port toward the egress.
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Result
+   * - full table toward a side that goes down, last abort after the down event
+     - 132 cycles with 256 tags, 260 cycles with 512 tags (target 400)
+   * - synthesis of ``edy_np_path`` alone (256 tags), slow corner, worst slack with ideal clocks
+       before repair
+     - -315 ps, total -134 ns (-676 ps and -3,122 ns before the pipelining described above)
+   * - same run, size
+     - 194,900 cells, 44,400 flops, 26 RAM macros
+
+Runs of the same logic differ by up to 150 ps in these figures. The worst
+paths left before repair are the rewriter's ready into the chain-head update of
+the next piece, the address pins of the bank macros (one register drives six
+macros through a small gate) and ``tx_rw_abort_ready`` into the abort stages.
+The layout estimate of the same run meets the clock, so we expect buffering at
+placement to close the macro pins. A registered ready toward the tracker is the
+next step if the placed design misses.

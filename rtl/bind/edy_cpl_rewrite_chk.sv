@@ -53,7 +53,11 @@ module edy_cpl_rewrite_chk
   a_abort_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rw_tx_abort_valid != '0 && !tx_rw_abort_ready |=>
-      $stable(rw_tx_abort_valid) && $stable(rw_tx_abort));
+      $stable(
+      rw_tx_abort_valid
+  ) && $stable(
+      rw_tx_abort
+  ));
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       (tx_rw_row_pop & ~rw_tx_row_valid) == '0 && tx_rw_row_pop != 2'b10);
@@ -101,28 +105,28 @@ module edy_cpl_rewrite_chk
 endmodule
 
 bind edy_cpl_rewrite edy_cpl_rewrite_chk u_edy_cpl_rewrite_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .trk_rw_wr       (trk_rw_wr),
-    .trk_rw_cmd_valid(trk_rw_cmd_valid),
-    .trk_rw_cmd      (trk_rw_cmd),
-    .rw_trk_cmd_ready(rw_trk_cmd_ready),
-    .cfg_rw_req      (cfg_rw_req),
-    .rw_tx_cpl_valid (rw_tx_cpl_valid),
-    .rw_tx_cpl       (rw_tx_cpl),
-    .tx_rw_cpl_ready (tx_rw_cpl_ready),
-    .rw_tx_row_valid (rw_tx_row_valid),
-    .tx_rw_row_pop   (tx_rw_row_pop),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .trk_rw_wr        (trk_rw_wr),
+    .trk_rw_cmd_valid (trk_rw_cmd_valid),
+    .trk_rw_cmd       (trk_rw_cmd),
+    .rw_trk_cmd_ready (rw_trk_cmd_ready),
+    .cfg_rw_req       (cfg_rw_req),
+    .rw_tx_cpl_valid  (rw_tx_cpl_valid),
+    .rw_tx_cpl        (rw_tx_cpl),
+    .tx_rw_cpl_ready  (tx_rw_cpl_ready),
+    .rw_tx_row_valid  (rw_tx_row_valid),
+    .tx_rw_row_pop    (tx_rw_row_pop),
     .rw_tx_abort_valid(rw_tx_abort_valid),
-    .rw_tx_abort     (rw_tx_abort),
+    .rw_tx_abort      (rw_tx_abort),
     .tx_rw_abort_ready(tx_rw_abort_ready),
-    .hdr_push        (hdr_push),
-    .hdr_full        (hdr_full),
-    .hdr_wdata       (hdr_wdata),
-    .row_read        (row_read),
-    .read_bank       (read_global[1:0]),
-    .bank_write      (bank_write),
-    .read_valid_q    (read_valid_q),
-    .row_count       (row_count)
+    .hdr_push         (hdr_push),
+    .hdr_full         (hdr_full),
+    .hdr_wdata        (hdr_wdata),
+    .row_read         (row_read),
+    .read_bank        (read_global[1:0]),
+    .bank_write       (bank_write),
+    .read_valid_q     (read_valid_q),
+    .row_count        (row_count)
 );
 // verilator lint_on UNUSEDSIGNAL

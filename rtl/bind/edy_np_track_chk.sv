@@ -46,10 +46,10 @@ module edy_np_track_chk
   localparam int unsigned N_ORIG = 1 << TAG_W;
 
   // Requests outstanding per original tag, with the cycle of acceptance
-  logic          open_valid    [N_ORIG];
-  logic          open_sent     [N_ORIG];
-  logic   [15:0] open_req_id   [N_ORIG];
-  longint        open_since    [N_ORIG];
+  logic          open_valid       [N_ORIG];
+  logic          open_sent        [N_ORIG];
+  logic   [15:0] open_req_id      [N_ORIG];
+  longint        open_since       [N_ORIG];
   longint        now;
   longint        bound;
   logic          final_push;
@@ -187,13 +187,12 @@ module edy_np_track_chk
       trk_rw_wr.frag_valid |-> trk_rw_wr.frag_count != '0 && trk_rw_wr.frag_count <= 3'(FRAG_DW));
   a_rows_order :
   assert property (@(posedge clk) disable iff (!rst_n) trk_rw_wr.row_valid != 2'b10);
-  a_rows_two_banks :
+  a_rows_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_rw_wr.row_valid[1] |-> trk_rw_wr.row_global[1] == trk_rw_wr.row_global[0] + 1'b1);
+      trk_rw_wr.row_valid[0] |-> 32'(trk_rw_wr.row_first) + 32'(trk_rw_wr.row_valid[1]) < SLOT_ROWS);
   a_rows_in_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_rw_wr.row_valid[0] |-> 32'(trk_rw_wr.row_global[0]) + 32'(trk_rw_wr.row_valid[1]) <
-                                 N_TAG * SLOT_ROWS);
+      trk_rw_wr.row_valid[0] |-> 32'(trk_rw_wr.row_slot) < N_TAG);
 
   // Flush
   a_flush_quiet :

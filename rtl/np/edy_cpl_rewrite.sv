@@ -22,6 +22,7 @@ module edy_cpl_rewrite
     input  logic    trk_rw_cmd_valid,
     input  rw_cmd_t trk_rw_cmd,
     output logic    rw_trk_cmd_ready,
+    output logic    rw_trk_rows_read,
 
     input  logic      [1:0] trk_rw_abort_valid,
     input  rw_abort_t [1:0] trk_rw_abort,
@@ -98,20 +99,53 @@ module edy_cpl_rewrite
     end
   end
 
-  logic [N_BANK-1:0]                  bank_write;
-  logic [N_BANK-1:0][BANK_ADDR_W-1:0] bank_write_addr;
-  row_t [N_BANK-1:0]                  bank_write_data;
+  // Bank writes are decoded here and performed a cycle later, so the RAM address pins
+  // start from flops. A row is read only after its piece has landed, which is later still.
+  logic [       N_BANK-1:0]                  write_bank;
+  logic [       N_BANK-1:0][BANK_ADDR_W-1:0] write_addr;
+  logic [       N_BANK-1:0]                  write_row;
+  row_t [ROWS_PER_SLOT-1:0]                  lane0_row_w;
+  logic [       N_BANK-1:0]                  bank_write;
+  logic [       N_BANK-1:0][BANK_ADDR_W-1:0] bank_write_addr;
+  logic [       N_BANK-1:0]                  bank_write_row;
+  row_t [       N_BANK-1:0]                  bank_write_data;
 
   always_comb begin
-    bank_write      = '0;
-    bank_write_addr = '0;
-    bank_write_data = '0;
+    write_bank = '0;
+    write_addr = '0;
+    write_row  = '0;
     for (int k = 0; k < ROWS_PER_SLOT; k++) begin
+      logic [GLOBAL_W-1:0] row;
+      row = global_row(trk_rw_wr.row_slot, trk_rw_wr.row_first) + GLOBAL_W'(k);
       if (trk_rw_wr.row_valid[k]) begin
-        bank_write[trk_rw_wr.row_global[k][1:0]]      = 1'b1;
-        bank_write_addr[trk_rw_wr.row_global[k][1:0]] = BANK_ADDR_W'(trk_rw_wr.row_global[k] >> 2);
-        bank_write_data[trk_rw_wr.row_global[k][1:0]] = lane0_row_q[k];
+        write_bank[row[1:0]] = 1'b1;
+        write_addr[row[1:0]] = BANK_ADDR_W'(row >> 2);
+        write_row[row[1:0]]  = 1'(k);
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_write      <= '0;
+      bank_write_addr <= '0;
+      bank_write_row  <= '0;
+    end else begin
+      bank_write      <= write_bank;
+      bank_write_addr <= write_addr;
+      bank_write_row  <= write_row;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_rw_wr.row_valid != '0) begin
+      lane0_row_w <= lane0_row_q;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < N_BANK; b++) begin
+      bank_write_data[b] = lane0_row_w[bank_write_row[b]];
     end
   end
 
@@ -185,6 +219,7 @@ module edy_cpl_rewrite
                          ((trk_rw_cmd.head_frag && !trk_rw_wr.frag_tail) ||
                           (trk_rw_cmd.tail_frag && trk_rw_wr.frag_tail));
   assign rw_trk_cmd_ready = (!piece_valid_q || piece_done) && !frag_conflict;
+  assign rw_trk_rows_read = piece_valid_q && piece_done && (piece_q.action == ACT_FORWARD);
   assign cmd_accept = trk_rw_cmd_valid && rw_trk_cmd_ready;
   assign cmd_load = cmd_accept && (trk_rw_cmd.action != ACT_DROP);
 

@@ -2,7 +2,9 @@
 // We register the slot headers, look up each completion's tag, and check its requester
 // ID, lower address, byte count and split against what the tag still expects. Lane 1
 // sees lane 0's update when both carry the same tag, and rows of a completion that
-// continues into later beats follow the decision made at its header.
+// continues into later beats follow the decision made at its header. The events are
+// registered before the tracker applies them, so a lookup lays the pending events over
+// the tag state it reads.
 module edy_np_match
   import edy_pkg::*;
   import edy_np_pkg::*;
@@ -52,16 +54,36 @@ module edy_np_match
 
   // A completion header carries more fields than the check needs
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [12:0] cpl_byte_count(input tlp_hdr_t h);
+    return (h.byte_count == '0) ? 13'd4096 : {1'b0, h.byte_count};
+  endfunction
+
+  // Bytes a completion carries toward its piece, from its header alone
+  function automatic logic [9:0] cpl_bytes(input tlp_hdr_t h);
+    logic [12:0] covered;
+    covered = 13'({length_dw(h.length), 2'b00}) - 13'(h.addr[1:0]);
+    return (covered >= cpl_byte_count(h)) ? cpl_byte_count(h) [9:0] : covered[9:0];
+  endfunction
+
+  // The part of the check that depends on how far the tag has got
+  function automatic logic cpl_fits(input tlp_hdr_t h, input logic [9:0] remaining,
+                                    input logic [9:0] rel_next, input logic start_high);
+    logic [6:0] expect_addr;
+    expect_addr = 7'({start_high, 6'b0} + rel_next);
+    return (h.addr[6:0] == expect_addr) && (cpl_byte_count(
+        h
+    ) == 13'(remaining)) && (remaining != '0);
+  endfunction
+
   function automatic chk_result_t check_cpl(input rx_hdr_t info, input logic in_range,
-                                            input chk_view_t view, input logic [15:0] bdf,
-                                            input logic rcb_128);
+                                            input chk_view_t view, input logic view_fits,
+                                            input logic [15:0] bdf, input logic rcb_128);
     chk_result_t        result;
     tlp_hdr_t           h;
     logic               live;
     logic        [12:0] byte_count;
     logic        [10:0] len;
     logic        [12:0] covered;
-    logic        [ 6:0] expect_addr;
     logic        [ 4:0] end_dw;
     logic               geometry_ok;
     h                = info.hdr;
@@ -73,7 +95,6 @@ module edy_np_match
     byte_count       = (h.byte_count == '0) ? 13'd4096 : {1'b0, h.byte_count};
     len              = length_dw(h.length);
     covered          = 13'({len, 2'b00}) - 13'(h.addr[1:0]);
-    expect_addr      = 7'({view.start_addr[6], 6'b0} + view.rel_next);
     end_dw           = h.addr[6:2] + len[4:0];
     result.final_cpl = (covered >= byte_count);
     if (result.final_cpl) begin
@@ -81,8 +102,7 @@ module edy_np_match
     end else begin
       geometry_ok = rcb_128 ? (end_dw == '0) : (end_dw[3:0] == '0);
     end
-    geometry_ok = geometry_ok && (info.kind == KIND_CPLD) && (h.addr[6:0] == expect_addr) &&
-                  (byte_count == 13'(view.remaining)) && (view.remaining != '0);
+    geometry_ok  = geometry_ok && (info.kind == KIND_CPLD) && view_fits;
     result.bytes = result.final_cpl ? byte_count[9:0] : covered[9:0];
 
     if (!result.known) begin
@@ -112,7 +132,7 @@ module edy_np_match
       input logic [TAG_IDX_W-1:0] tag, input logic [N_TAG-1:0] alloc,
       input logic [N_TAG-1:0] far_open, input logic [N_TAG-1:0] ended,
       input logic [N_TAG-1:0][9:0] remaining, input logic [N_TAG-1:0][9:0] rel_next,
-      input np_record_t [N_TAG-1:0] record);
+      input np_record_t [N_TAG-1:0] record, input slot_event_t [N_SLOT-1:0] pending);
     chk_view_t view;
     view.alloc      = alloc[tag];
     view.far_open   = far_open[tag];
@@ -120,6 +140,28 @@ module edy_np_match
     view.remaining  = remaining[tag];
     view.rel_next   = rel_next[tag];
     view.start_addr = record[tag].start_addr;
+
+    // Events of last cycle reach the tag state only at the end of this one
+    for (int p = 0; p < N_SLOT; p++) begin
+      if (pending[p].valid && pending[p].tag == TAG_W'(tag)) begin
+        if (pending[p].hdr_update && pending[p].result.consume) begin
+          view.remaining = pending[p].new_remaining;
+          view.rel_next  = pending[p].new_rel_next;
+        end
+        if (pending[p].hdr_update && (pending[p].result.status_end || pending[p].result.bad_end)) begin
+          view.ended = 1'b1;
+        end
+        if (pending[p].hdr_update && pending[p].result.status_end) begin
+          view.far_open = 1'b0;
+        end
+        if (pending[p].eop && pending[p].eop_end) begin
+          view.ended = 1'b1;
+        end
+        if (pending[p].eop && pending[p].far_close) begin
+          view.far_open = 1'b0;
+        end
+      end
+    end
     return view;
   endfunction
 
@@ -150,35 +192,68 @@ module edy_np_match
     end
   end
 
-  // Buffer rows of a slot row and the next, nine rows per tag
-  function automatic logic [ROWS_PER_SLOT-1:0][SLOT_GLOBAL_W-1:0] slot_rows(
-      input logic [TAG_IDX_W-1:0] tag, input logic [SLOT_ROW_W-1:0] row);
-    logic [ROWS_PER_SLOT-1:0][SLOT_GLOBAL_W-1:0] rows;
-    for (int k = 0; k < ROWS_PER_SLOT; k++) begin
-      rows[k] = SLOT_GLOBAL_W'({tag, 3'b000}) + SLOT_GLOBAL_W'(tag) + SLOT_GLOBAL_W'(row) +
-                SLOT_GLOBAL_W'(k);
-    end
-    return rows;
-  endfunction
+  open_cpl_t                open_q;
+  open_cpl_t                open_next;
+  rw_wr_t                   rw_wr_next;
+  slot_event_t [N_SLOT-1:0] event_next;
+  err_evt_t    [N_SLOT-1:0] log_next;
 
-  open_cpl_t open_q;
-  open_cpl_t open_next;
-  rw_wr_t    rw_wr_next;
+  // Lane 1 is checked both against the tag state and against that state after lane 0's
+  // completion of the same tag, beside lane 0's own check. Lane 0's outcome only picks
+  // one of the two.
+  chk_view_t                lane1_view;
+  logic        [       9:0] lane1_bytes;
+  logic        [       9:0] follow_remaining;
+  logic        [       9:0] follow_rel_next;
+  logic                     fits_alone;
+  logic                     fits_follow;
+  logic        [       9:0] left_alone;
+  logic        [       9:0] left_follow;
+  logic        [       9:0] next_alone;
+  logic        [       9:0] next_follow;
+
+  always_comb begin
+    tlp_hdr_t h;
+    logic [9:0] lane0_bytes;
+    h = lane_q[1].info.hdr;
+    lane1_view = view_of(
+      TAG_IDX_W'(h.tag),
+      tag_alloc_q,
+      tag_far_open_q,
+      tag_ended_q,
+      tag_remaining_q,
+      tag_rel_next_q,
+      tag_record_q,
+      slot_event
+    );
+    lane0_bytes = cpl_bytes(lane_q[0].info.hdr);
+    lane1_bytes = cpl_bytes(h);
+    follow_remaining = lane1_view.remaining - lane0_bytes;
+    follow_rel_next = lane1_view.rel_next + lane0_bytes;
+    fits_alone = cpl_fits(h, lane1_view.remaining, lane1_view.rel_next, lane1_view.start_addr[6]);
+    fits_follow = cpl_fits(h, follow_remaining, follow_rel_next, lane1_view.start_addr[6]);
+    left_alone = lane1_view.remaining - lane1_bytes;
+    left_follow = lane1_view.remaining - (lane0_bytes + lane1_bytes);
+    next_alone = lane1_view.rel_next + lane1_bytes;
+    next_follow = lane1_view.rel_next + (lane0_bytes + lane1_bytes);
+  end
 
   always_comb begin
     chk_view_t                 view;
-    chk_view_t                 view_after;
+    logic                      view_fits;
+    logic                      follow;
     logic                      in_range;
     logic      [TAG_IDX_W-1:0] tag;
     logic      [          2:0] rows;
     tlp_hdr_t                  h;
 
-    slot_event = '0;
+    event_next = '0;
     view       = '0;
     open_next  = open_q;
     rw_wr_next = '0;
-    lane_evt   = '0;
-    view_after = '0;
+    log_next   = '0;
+    view_fits  = 1'b0;
+    follow     = 1'b0;
 
     for (int s = 0; s < N_SLOT; s++) begin
       h        = lane_q[s].info.hdr;
@@ -189,68 +264,79 @@ module edy_np_match
       if (s == 0 && !lane_q[0].hdr_valid) begin
         // Rows and end of the open completion
         if (open_q.active && (lane_q[0].row_valid != '0 || lane_q[0].eop)) begin
-          slot_event[0].valid = open_q.consume;
-          slot_event[0].tag   = TAG_W'(open_q.tag);
+          event_next[0].valid = open_q.consume;
+          event_next[0].tag   = TAG_W'(open_q.tag);
           if (open_q.write) begin
-            rw_wr_next.row_valid  = lane_q[0].row_valid;
-            rw_wr_next.row_global = slot_rows(open_q.tag, open_q.next_row);
+            rw_wr_next.row_valid = lane_q[0].row_valid;
+            rw_wr_next.row_slot  = TAG_W'(open_q.tag);
+            rw_wr_next.row_first = open_q.next_row;
           end
           open_next.next_row = open_q.next_row + SLOT_ROW_W'(rows);
           if (lane_q[0].eop) begin
-            slot_event[0].eop       = 1'b1;
-            slot_event[0].land      = open_q.write && open_q.final_cpl && !lane_q[0].eop_bad;
-            slot_event[0].eop_end   = open_q.write && lane_q[0].eop_bad;
-            slot_event[0].far_close = open_q.consume && open_q.final_cpl;
+            event_next[0].eop       = 1'b1;
+            event_next[0].land      = open_q.write && open_q.final_cpl && !lane_q[0].eop_bad;
+            event_next[0].eop_end   = open_q.write && lane_q[0].eop_bad;
+            event_next[0].far_close = open_q.consume && open_q.final_cpl;
             open_next.active        = 1'b0;
-          end
-          view_after = view_of(
-            open_q.tag,
-            tag_alloc_q,
-            tag_far_open_q,
-            tag_ended_q,
-            tag_remaining_q,
-            tag_rel_next_q,
-            tag_record_q
-          );
-          if (slot_event[0].eop_end) begin
-            view_after.ended = 1'b1;
-          end
-          if (slot_event[0].far_close) begin
-            view_after.far_open = 1'b0;
           end
         end
       end else if (lane_q[s].hdr_valid) begin
         open_next = '0;
         if (lane_q[s].is_cpl) begin
-          view = view_of(
-            tag,
-            tag_alloc_q,
-            tag_far_open_q,
-            tag_ended_q,
-            tag_remaining_q,
-            tag_rel_next_q,
-            tag_record_q
-          );
-          // Lane 1 sees what lane 0 did to the same tag in this beat
-          if (s == 1 && slot_event[0].valid && slot_event[0].tag == h.tag) begin
-            view = view_after;
+          follow = 1'b0;
+          if (s == 0) begin
+            view = view_of(
+              tag,
+              tag_alloc_q,
+              tag_far_open_q,
+              tag_ended_q,
+              tag_remaining_q,
+              tag_rel_next_q,
+              tag_record_q,
+              slot_event
+            );
+            view_fits = cpl_fits(h, view.remaining, view.rel_next, view.start_addr[6]);
+          end else begin
+            // Lane 1 sees what lane 0 did to the same tag in this beat
+            view = lane1_view;
+            if (event_next[0].valid && event_next[0].tag == h.tag) begin
+              if (event_next[0].result.status_end || event_next[0].result.bad_end ||
+                  event_next[0].eop_end) begin
+                view.ended = 1'b1;
+              end
+              if (event_next[0].result.status_end || event_next[0].far_close) begin
+                view.far_open = 1'b0;
+              end
+              follow = event_next[0].result.consume;
+            end
+            if (follow) begin
+              view.remaining = follow_remaining;
+              view.rel_next  = follow_rel_next;
+            end
+            view_fits = follow ? fits_follow : fits_alone;
           end
-          slot_event[s].valid = 1'b1;
-          slot_event[s].tag = h.tag;
-          slot_event[s].poisoned = h.ep;
-          slot_event[s].hdr_update = 1'b1;
-          slot_event[s].result =
-              check_cpl(lane_q[s].info, in_range, view, cfg_trk_cpl.bdf, cfg_trk_cpl.rcb_128);
-          slot_event[s].new_remaining = view.remaining - slot_event[s].result.bytes;
-          slot_event[s].new_rel_next = view.rel_next + slot_event[s].result.bytes;
-          lane_evt[s].valid = slot_event[s].result.log;
-          lane_evt[s].typ = slot_event[s].result.log_type;
-          lane_evt[s].hdr = h;
+          event_next[s].valid = 1'b1;
+          event_next[s].tag = h.tag;
+          event_next[s].poisoned = h.ep;
+          event_next[s].hdr_update = 1'b1;
+          event_next[s].result = check_cpl(lane_q[s].info, in_range, view, view_fits,
+                                           cfg_trk_cpl.bdf, cfg_trk_cpl.rcb_128);
+          if (s == 0) begin
+            event_next[s].new_remaining = view.remaining - event_next[s].result.bytes;
+            event_next[s].new_rel_next  = view.rel_next + event_next[s].result.bytes;
+          end else begin
+            event_next[s].new_remaining = follow ? left_follow : left_alone;
+            event_next[s].new_rel_next  = follow ? next_follow : next_alone;
+          end
+          log_next[s].valid = event_next[s].result.log;
+          log_next[s].typ   = event_next[s].result.log_type;
+          log_next[s].hdr   = h;
 
-          if (slot_event[s].result.write && lane_q[s].row_valid != '0) begin
+          if (event_next[s].result.write && lane_q[s].row_valid != '0) begin
             if (s == 0) begin
-              rw_wr_next.row_valid  = lane_q[0].row_valid;
-              rw_wr_next.row_global = slot_rows(tag, view.rel_next[9:6]);
+              rw_wr_next.row_valid = lane_q[0].row_valid;
+              rw_wr_next.row_slot  = TAG_W'(tag);
+              rw_wr_next.row_first = view.rel_next[9:6];
             end else begin
               // Lane 1 rows hold at most the five payload dwords of segment 1
               rw_wr_next.frag_valid = 1'b1;
@@ -259,39 +345,25 @@ module edy_np_match
               rw_wr_next.frag_offset = h.addr[5:2];
               rw_wr_next.frag_count = lane_q[1].eop ? 3'(length_dw(h.length)) :
                   3'(5'd16 - {1'b0, h.addr[5:2]});
-              slot_event[s].frag = 1'b1;
-              slot_event[s].frag_tail = rw_wr_next.frag_tail;
+              event_next[s].frag = 1'b1;
+              event_next[s].frag_tail = rw_wr_next.frag_tail;
             end
           end
 
           if (lane_q[s].eop) begin
-            slot_event[s].eop = 1'b1;
-            slot_event[s].land      = slot_event[s].result.write && slot_event[s].result.final_cpl &&
+            event_next[s].eop = 1'b1;
+            event_next[s].land      = event_next[s].result.write && event_next[s].result.final_cpl &&
                                       !lane_q[s].eop_bad;
-            slot_event[s].eop_end = slot_event[s].result.write && lane_q[s].eop_bad;
-            slot_event[s].far_close = slot_event[s].result.consume &&
-                                      slot_event[s].result.final_cpl;
+            event_next[s].eop_end = event_next[s].result.write && lane_q[s].eop_bad;
+            event_next[s].far_close = event_next[s].result.consume &&
+                                      event_next[s].result.final_cpl;
           end else begin
             open_next.active    = 1'b1;
-            open_next.consume   = slot_event[s].result.consume;
-            open_next.write     = slot_event[s].result.write;
-            open_next.final_cpl = slot_event[s].result.final_cpl;
+            open_next.consume   = event_next[s].result.consume;
+            open_next.write     = event_next[s].result.write;
+            open_next.final_cpl = event_next[s].result.final_cpl;
             open_next.tag       = tag;
             open_next.next_row  = view.rel_next[9:6] + SLOT_ROW_W'(rows);
-          end
-
-          // State after this slot, for lane 1
-          view_after = view;
-          if (slot_event[s].result.consume) begin
-            view_after.remaining = slot_event[s].new_remaining;
-            view_after.rel_next  = slot_event[s].new_rel_next;
-          end
-          if (slot_event[s].result.status_end || slot_event[s].result.bad_end ||
-              slot_event[s].eop_end) begin
-            view_after.ended = 1'b1;
-          end
-          if (slot_event[s].result.status_end || slot_event[s].far_close) begin
-            view_after.far_open = 1'b0;
           end
         end else if (!lane_q[s].eop) begin
           // Another kind of TLP stays open, and its rows are not ours
@@ -303,11 +375,15 @@ module edy_np_match
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q    <= '0;
-      trk_rw_wr <= '0;
+      open_q     <= '0;
+      trk_rw_wr  <= '0;
+      slot_event <= '0;
+      lane_evt   <= '0;
     end else begin
-      open_q    <= open_next;
-      trk_rw_wr <= rw_wr_next;
+      open_q     <= open_next;
+      trk_rw_wr  <= rw_wr_next;
+      slot_event <= event_next;
+      lane_evt   <= log_next;
     end
   end
 

@@ -51,10 +51,25 @@ module edy_np_path
     input  logic           tx_rw_abort_ready
 );
 
-  rw_wr_t  trk_rw_wr;
-  logic    trk_rw_cmd_valid;
-  rw_cmd_t trk_rw_cmd;
-  logic    rw_trk_cmd_ready;
+  // Configuration is registered here, so it reaches the tracker and rewriter from flops
+  cfg_side_t cfg_req_q;
+  cfg_side_t cfg_cpl_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_req_q <= '0;
+      cfg_cpl_q <= '0;
+    end else begin
+      cfg_req_q <= cfg_trk_req;
+      cfg_cpl_q <= cfg_trk_cpl;
+    end
+  end
+
+  rw_wr_t          trk_rw_wr;
+  logic            trk_rw_cmd_valid;
+  rw_cmd_t         trk_rw_cmd;
+  logic            rw_trk_cmd_ready;
+  logic            rw_trk_rows_read;
 
   logic      [1:0] trk_rw_abort_valid;
   rw_abort_t [1:0] trk_rw_abort;
@@ -75,7 +90,7 @@ module edy_np_path
       .tx_trk_np_ready    (tx_trk_np_ready),
       .xl_trk_slot        (xl_trk_slot),
       .oqx_trk_seq_count  (oqx_trk_seq_count),
-      .cfg_trk_cpl        (cfg_trk_cpl),
+      .cfg_trk_cpl        (cfg_cpl_q),
       .regs_trk_req       (regs_trk_req),
       .trk_regs_rdata     (trk_regs_rdata),
       .regs_trk_timeout_us(regs_trk_timeout_us),
@@ -90,6 +105,7 @@ module edy_np_path
       .trk_rw_cmd_valid   (trk_rw_cmd_valid),
       .trk_rw_cmd         (trk_rw_cmd),
       .rw_trk_cmd_ready   (rw_trk_cmd_ready),
+      .rw_trk_rows_read   (rw_trk_rows_read),
       .trk_rw_abort_valid (trk_rw_abort_valid),
       .trk_rw_abort       (trk_rw_abort),
       .rw_trk_abort_ready (rw_trk_abort_ready)
@@ -98,27 +114,28 @@ module edy_np_path
   edy_cpl_rewrite #(
       .N_TAG(N_TAG)
   ) u_rw (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .xl_rw_slot      (xl_trk_slot),
-      .trk_rw_wr       (trk_rw_wr),
-      .trk_rw_cmd_valid(trk_rw_cmd_valid),
-      .trk_rw_cmd      (trk_rw_cmd),
-      .rw_trk_cmd_ready(rw_trk_cmd_ready),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .xl_rw_slot        (xl_trk_slot),
+      .trk_rw_wr         (trk_rw_wr),
+      .trk_rw_cmd_valid  (trk_rw_cmd_valid),
+      .trk_rw_cmd        (trk_rw_cmd),
+      .rw_trk_cmd_ready  (rw_trk_cmd_ready),
+      .rw_trk_rows_read  (rw_trk_rows_read),
       .trk_rw_abort_valid(trk_rw_abort_valid),
-      .trk_rw_abort(trk_rw_abort),
+      .trk_rw_abort      (trk_rw_abort),
       .rw_trk_abort_ready(rw_trk_abort_ready),
-      .cfg_rw_req      (cfg_trk_req),
-      .oqy_rw_seq_count(oqy_trk_seq_count),
-      .rw_tx_cpl_valid (rw_tx_cpl_valid),
-      .rw_tx_cpl       (rw_tx_cpl),
-      .tx_rw_cpl_ready (tx_rw_cpl_ready),
-      .rw_tx_row_valid (rw_tx_row_valid),
-      .rw_tx_row       (rw_tx_row),
-      .tx_rw_row_pop   (tx_rw_row_pop),
-      .rw_tx_abort_valid(rw_tx_abort_valid),
-      .rw_tx_abort(rw_tx_abort),
-      .tx_rw_abort_ready(tx_rw_abort_ready)
+      .cfg_rw_req        (cfg_req_q),
+      .oqy_rw_seq_count  (oqy_trk_seq_count),
+      .rw_tx_cpl_valid   (rw_tx_cpl_valid),
+      .rw_tx_cpl         (rw_tx_cpl),
+      .tx_rw_cpl_ready   (tx_rw_cpl_ready),
+      .rw_tx_row_valid   (rw_tx_row_valid),
+      .rw_tx_row         (rw_tx_row),
+      .tx_rw_row_pop     (tx_rw_row_pop),
+      .rw_tx_abort_valid (rw_tx_abort_valid),
+      .rw_tx_abort       (rw_tx_abort),
+      .tx_rw_abort_ready (tx_rw_abort_ready)
   );
 
 endmodule

@@ -8,7 +8,6 @@ package edy_np_pkg;
   localparam int unsigned FRAG_W = FRAG_DW * 32;
   localparam int unsigned SLOT_ROW_W = 4;
   localparam int unsigned BYTE_POS_W = 11;
-  localparam int unsigned SLOT_GLOBAL_W = $clog2(N_TAG_MAX * SLOT_ROWS);
 
   // What the rewriter makes of one piece
   typedef enum logic [1:0] {
@@ -50,13 +49,14 @@ package edy_np_pkg;
 
   // Reassembly writes for the rows that the rewriter registered last cycle
   typedef struct packed {
-    logic [ROWS_PER_SLOT-1:0]                    row_valid;
-    logic [ROWS_PER_SLOT-1:0][SLOT_GLOBAL_W-1:0] row_global;
-    logic                                        frag_valid;
-    logic                                        frag_tail;
-    logic [TAG_W-1:0]                            frag_slot;
-    logic [3:0]                                  frag_offset;
-    logic [2:0]                                  frag_count;
+    logic [ROWS_PER_SLOT-1:0] row_valid;
+    logic [TAG_W-1:0]         row_slot;
+    logic [SLOT_ROW_W-1:0]    row_first;
+    logic                     frag_valid;
+    logic                     frag_tail;
+    logic [TAG_W-1:0]         frag_slot;
+    logic [3:0]               frag_offset;
+    logic [2:0]               frag_count;
   } rw_wr_t;
 
   // A fragment as stored: dword 0 lands at frag_offset of its first row

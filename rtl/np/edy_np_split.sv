@@ -31,14 +31,15 @@ module edy_np_split
     input logic                   err_trk_cpl_down,
     input logic                   age_tick_q,
 
-    input logic [    N_TAG-1:0] tag_alloc_q,
-    input logic [    N_TAG-1:0] tag_token_wait_q,
-    input logic [    N_TAG-1:0] tag_token_discard_q,
-    input logic                 svc_valid_q,
-    input logic [TAG_IDX_W-1:0] svc_tag_q,
-    input logic [          1:0] abt_valid_q,
-    input logic [1:0][TAG_IDX_W-1:0] abt_tag_q,
-    input logic                 rw_trk_cmd_ready,
+    input logic [    N_TAG-1:0]                tag_alloc_q,
+    input logic [    N_TAG-1:0]                tag_token_wait_q,
+    input logic [    N_TAG-1:0]                tag_token_discard_q,
+    input logic                                svc_valid_q,
+    input logic [TAG_IDX_W-1:0]                svc_tag_q,
+    input logic [          2:0]                stage_valid_q,
+    input logic [          2:0][TAG_IDX_W-1:0] stage_tag_q,
+    input logic                                rw_trk_cmd_ready,
+    input logic                                abt_lane_free,
 
     // New piece
     output logic                       split_issue,
@@ -80,12 +81,22 @@ module edy_np_split
   logic    [         11:0] split_addr_lo_q;
   logic    [         12:0] split_remaining_q;
   logic    [         10:0] split_piece_dw_q;
+  logic    [         10:0] split_cur_dw_q;
+  logic                    split_cur_last_q;
+  logic    [         12:0] split_cur_bytes_q;
   logic                    split_is_read_q;
 
   logic                    accept;
   logic    [         10:0] accept_len_dw;
   logic    [         12:0] accept_total;
   logic    [         10:0] accept_piece_dw;
+  logic    [         10:0] load_dw;
+  logic                    load_last;
+  logic    [         12:0] load_bytes;
+  logic    [         10:0] next_left;
+  logic    [         10:0] next_dw;
+  logic                    next_last;
+  logic    [         12:0] next_bytes;
   logic                    orphan_in;
 
   logic    [         10:0] piece_dw;
@@ -101,6 +112,10 @@ module edy_np_split
   logic                    split_cut;
   logic                    prev_waiting;
   logic                    prev_ended;
+  logic                    prev_wait_q;
+  logic                    prev_discard_q;
+  logic                    prev_busy;
+  logic                    prev_busy_q;
   logic                    split_stall;
   logic                    issue;
 
@@ -108,6 +123,11 @@ module edy_np_split
   logic                    split_done;
   logic                    split_done_request;
 
+  logic                    pick_valid;
+  logic    [TAG_IDX_W-1:0] pick_tag;
+  logic                    pick_take;
+  logic                    alloc_valid_q;
+  logic    [TAG_IDX_W-1:0] alloc_tag_q;
   logic                    alloc_valid;
   logic    [TAG_IDX_W-1:0] alloc_tag;
   logic    [    N_TAG-1:0] alloc_request;
@@ -207,6 +227,14 @@ module edy_np_split
     end
   end
 
+  // Byte enables of a piece: a one-dword piece carries its enables in first_be
+  function automatic logic [7:0] piece_enables(input logic [10:0] dw, input logic first,
+                                               input logic last, input logic [3:0] first_be,
+                                               input logic [3:0] last_be);
+    if (dw == 11'd1) return {first ? first_be : last_be, 4'h0};
+    return {first ? first_be : 4'hF, last ? last_be : 4'hF};
+  endfunction
+
   // Request geometry at loading
   always_comb begin
     accept_len_dw = length_dw(head_req.hdr.length);
@@ -225,36 +253,47 @@ module edy_np_split
     end
   end
 
-  // Next piece
+  // The size of each piece is worked out a step ahead and held in flops, so that issuing a
+  // piece costs one adder per field. A request longer than a piece is first cut at the last
+  // 128-byte boundary within one piece of its start, so every piece but the last ends on
+  // any RCB.
   always_comb begin
-    logic [ 3:0] orig_first_be;
-    logic [ 3:0] orig_last_be;
     logic [11:0] first_cut_end;
-    orig_first_be = split_req_q.hdr.first_be;
-    orig_last_be  = split_req_q.hdr.last_be;
-    // A request longer than a piece is first cut at the last 128-byte boundary within
-    // one piece of its start, so that every piece but the last ends on any RCB.
-    first_cut_end = (12'(split_addr_lo_q[11:2]) + 12'(split_piece_dw_q)) & ~12'(31);
-    piece_last    = (split_dw_left_q <= split_piece_dw_q);
-    if (piece_last) begin
-      piece_dw = split_dw_left_q;
-    end else if (split_first_q) begin
-      piece_dw = 11'(first_cut_end - 12'(split_addr_lo_q[11:2]));
+    logic [ 7:0] enables;
+    first_cut_end = (12'(head_req.hdr.addr[11:2]) + 12'(accept_piece_dw)) & ~12'(31);
+    load_last = (accept_len_dw <= accept_piece_dw);
+    load_dw = load_last ? accept_len_dw : 11'(first_cut_end - 12'(head_req.hdr.addr[11:2]));
+    enables = piece_enables(load_dw, 1'b1, load_last, head_req.hdr.first_be, head_req.hdr.last_be);
+    if (head_req.kind == KIND_MRD) begin
+      load_bytes = read_byte_count(load_dw, enables[7:4], enables[3:0]);
     end else begin
-      piece_dw = split_piece_dw_q;
+      load_bytes = accept_total;
     end
-    if (piece_dw == 11'd1) begin
-      piece_first_be = split_first_q ? orig_first_be : orig_last_be;
-      piece_last_be  = 4'h0;
-    end else begin
-      piece_first_be = split_first_q ? orig_first_be : 4'hF;
-      piece_last_be  = piece_last ? orig_last_be : 4'hF;
-    end
+  end
+
+  always_comb begin
+    logic [7:0] enables;
+    next_left = split_dw_left_q - split_cur_dw_q;
+    next_last = (next_left <= split_piece_dw_q);
+    next_dw = next_last ? next_left : split_piece_dw_q;
+    enables =
+        piece_enables(next_dw, 1'b0, next_last, split_req_q.hdr.first_be, split_req_q.hdr.last_be);
+    next_bytes = read_byte_count(next_dw, enables[7:4], enables[3:0]);
+  end
+
+  // Piece to issue
+  always_comb begin
+    logic [7:0] enables;
+    piece_dw = split_cur_dw_q;
+    piece_last = split_cur_last_q;
+    piece_bytes = split_cur_bytes_q;
+    enables = piece_enables(piece_dw, split_first_q, piece_last, split_req_q.hdr.first_be,
+                            split_req_q.hdr.last_be);
+    piece_first_be = enables[7:4];
+    piece_last_be = enables[3:0];
     if (split_is_read_q) begin
-      piece_bytes = read_byte_count(piece_dw, piece_first_be, piece_last_be);
       piece_start = {split_addr_lo_q[6:2], first_byte_offset(piece_first_be)};
     end else begin
-      piece_bytes = split_remaining_q;
       piece_start = split_addr_lo_q[6:0];
     end
     piece_addr             = {split_req_q.hdr.addr[63:12], split_addr_lo_q[11:2], 2'b00};
@@ -274,10 +313,14 @@ module edy_np_split
     piece_out.operand      = split_req_q.operand;
   end
 
-  // Allocation from tags that are free; tags past 255 need 10-bit tags
+  // Allocation from tags that are free; tags past 255 need 10-bit tags. The pick is
+  // registered, so a piece goes out with a tag chosen the cycle before. A free tag stays
+  // free until we issue it, and the held tag is kept out of the next picks. A lower tag
+  // that comes free replaces the held one, so the lowest free tag still goes first.
   always_comb begin
     for (int t = 0; t < N_TAG; t++) begin
-      alloc_request[t] = !tag_alloc_q[t] && (t < BASE_TAGS || cfg_trk_cpl.ext_tag_en);
+      alloc_request[t] = !tag_alloc_q[t] && (t < BASE_TAGS || cfg_trk_cpl.ext_tag_en) &&
+                         !(alloc_valid_q && alloc_tag_q == TAG_IDX_W'(t));
     end
   end
 
@@ -287,29 +330,62 @@ module edy_np_split
       .clk         (clk),
       .rst_n       (rst_n),
       .pick_request(alloc_request),
-      .pick_take   (issue),
-      .pick_valid  (alloc_valid),
-      .pick_index  (alloc_tag)
+      .pick_take   (pick_take),
+      .pick_valid  (pick_valid),
+      .pick_index  (pick_tag)
   );
+
+  // A held tag past 255 is given back when 10-bit tags are turned off
+  assign alloc_valid = alloc_valid_q && (32'(alloc_tag_q) < BASE_TAGS || cfg_trk_cpl.ext_tag_en);
+  assign alloc_tag   = alloc_tag_q;
+  assign pick_take   = pick_valid && (!alloc_valid || issue || pick_tag < alloc_tag_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_valid_q <= 1'b0;
+      alloc_tag_q   <= '0;
+    end else if (!alloc_valid || issue || pick_take) begin
+      alloc_valid_q <= pick_valid;
+      alloc_tag_q   <= pick_tag;
+    end
+  end
 
   // Splitter decisions
   assign split_expired = (split_age_q >= AGE_EXPIRED) || err_trk_cpl_down;
-  assign prev_waiting = !split_first_q && tag_token_wait_q[split_prev_q];
-  assign prev_ended = prev_waiting && tag_token_discard_q[split_prev_q];
-  // The previous piece must not be linked while a service stage holds it
+
+  // The token state of the previous piece is read through a register. It changes only
+  // while a service stage holds that piece, so we stall then and for one cycle after.
   always_comb begin
-    split_stall = svc_valid_q && (svc_tag_q == split_prev_q);
-    for (int h = 0; h < 2; h++) begin
-      if (abt_valid_q[h] && abt_tag_q[h] == split_prev_q) split_stall = 1'b1;
+    prev_busy = svc_valid_q && (svc_tag_q == split_prev_q);
+    for (int k = 0; k < 3; k++) begin
+      if (stage_valid_q[k] && stage_tag_q[k] == split_prev_q) prev_busy = 1'b1;
     end
-    split_stall = split_stall && !split_first_q;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_wait_q    <= 1'b0;
+      prev_discard_q <= 1'b0;
+      prev_busy_q    <= 1'b0;
+    end else begin
+      prev_wait_q    <= !load && !issue && tag_token_wait_q[split_prev_q];
+      prev_discard_q <= tag_token_discard_q[split_prev_q];
+      prev_busy_q    <= prev_busy && !load && !issue;
+    end
+  end
+
+  assign prev_waiting = !split_first_q && prev_wait_q;
+  assign prev_ended = prev_waiting && prev_discard_q;
+  assign split_stall = !split_first_q && (prev_busy || prev_busy_q);
   assign split_cut = split_valid_q && !split_stall && (split_expired || prev_ended);
 
   // Tagless completer abort: nothing issued yet, or the rest after a piece already served
   assign split_abort_req = split_cut && !split_orphan_q && !prev_ended && !err_trk_req_down &&
                            (split_first_q || prev_waiting);
-  assign split_abort_fire = split_abort_req && !svc_valid_q && rw_trk_cmd_ready;
+  // With nothing issued the abort takes a free lane of the abort path, else it follows the
+  // served pieces on the command port
+  assign split_abort_fire = split_abort_req &&
+                            (split_first_q ? abt_lane_free : (!svc_valid_q && rw_trk_cmd_ready));
 
   assign issue = split_valid_q && !split_stall && !split_expired && !prev_ended && alloc_valid &&
                  (np_fifo_count < 2'd2);
@@ -351,6 +427,9 @@ module edy_np_split
       split_addr_lo_q   <= '0;
       split_remaining_q <= '0;
       split_piece_dw_q  <= '0;
+      split_cur_dw_q    <= '0;
+      split_cur_last_q  <= 1'b0;
+      split_cur_bytes_q <= '0;
       split_is_read_q   <= 1'b0;
     end else begin
       if (load) begin
@@ -363,6 +442,9 @@ module edy_np_split
         split_addr_lo_q   <= {head_req.hdr.addr[11:2], 2'b00};
         split_remaining_q <= accept_total;
         split_piece_dw_q  <= accept_piece_dw;
+        split_cur_dw_q    <= load_dw;
+        split_cur_last_q  <= load_last;
+        split_cur_bytes_q <= load_bytes;
         split_is_read_q   <= (head_req.kind == KIND_MRD);
       end else begin
         if (split_done) begin
@@ -377,9 +459,12 @@ module edy_np_split
         if (issue) begin
           split_first_q     <= 1'b0;
           split_prev_q      <= alloc_tag;
-          split_dw_left_q   <= split_dw_left_q - piece_dw;
+          split_dw_left_q   <= next_left;
           split_addr_lo_q   <= split_addr_lo_q + {piece_dw[9:0], 2'b00};
           split_remaining_q <= split_remaining_q - piece_bytes;
+          split_cur_dw_q    <= next_dw;
+          split_cur_last_q  <= next_last;
+          split_cur_bytes_q <= next_bytes;
         end
       end
     end

@@ -2,7 +2,8 @@
 // most 512 bytes on 128-byte boundaries, and a piece leaves only with a tag, a record and a
 // reassembly slot of its own, so completion space is reserved before the request goes out.
 // Far completions are checked on both parser lanes against their tag, and the pieces of a
-// read go to the rewriter in address order once whole or ended.
+// read go to the rewriter in address order once whole or ended, with aborts of reads that
+// sent nothing on a path of their own.
 module edy_np_track
   import edy_pkg::*;
   import edy_np_pkg::*;
@@ -56,6 +57,7 @@ module edy_np_track
     output logic    trk_rw_cmd_valid,
     output rw_cmd_t trk_rw_cmd,
     input  logic    rw_trk_cmd_ready,
+    input  logic    rw_trk_rows_read,
 
     // Completer aborts of reads that sent nothing yet, two per cycle
     output logic      [1:0] trk_rw_abort_valid,
@@ -75,13 +77,18 @@ module edy_np_track
 
   // An eighth of a microsecond is 66.625 cycles. We add 8 per cycle and wrap at 533, so
   // ticks come 66 or 67 cycles apart and exactly eight fall in each microsecond.
-  logic [          9:0] eighth_acc_q;
-  logic                 eighth_tick;
-  logic [         15:0] eighth_count_q;
-  logic [         15:0] timeout_eighths;
-  logic                 age_tick_q;
-  logic [QUAR_LOG2-1:0] quar_count_q;
-  logic                 quar_tick;
+  logic [ 9:0] eighth_acc_q;
+  logic        eighth_tick;
+  logic [15:0] eighth_count_q;
+  logic [15:0] timeout_eighths;
+  logic        age_tick_q;
+  localparam int unsigned QUAR_LOW_W = QUAR_LOG2 / 2;
+  localparam int unsigned QUAR_HIGH_W = QUAR_LOG2 - QUAR_LOW_W;
+
+  logic [ QUAR_LOW_W-1:0] quar_low_q;
+  logic [QUAR_HIGH_W-1:0] quar_high_q;
+  logic                   quar_carry_q;
+  logic                   quar_tick;
 
   assign eighth_tick = (eighth_acc_q >= 10'(US_CYCLES - 8));
   assign timeout_eighths = (regs_trk_timeout_us == '0) ? 16'd1 : regs_trk_timeout_us;
@@ -116,15 +123,23 @@ module edy_np_track
 
   assign trk_oq_age_tick = age_tick_q;
 
+  // The quarantine period counts in two halves, the upper one a cycle behind, to keep the
+  // carry chain short. The tick still comes once every 2^QUAR_LOG2 cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quar_count_q <= '0;
+      quar_low_q   <= '0;
+      quar_high_q  <= '0;
+      quar_carry_q <= 1'b0;
+      quar_tick    <= 1'b0;
     end else begin
-      quar_count_q <= quar_count_q + 1'b1;
+      quar_low_q   <= quar_low_q + 1'b1;
+      quar_carry_q <= &quar_low_q;
+      if (quar_carry_q) begin
+        quar_high_q <= quar_high_q + 1'b1;
+      end
+      quar_tick <= (&quar_low_q) && (&quar_high_q);
     end
   end
-
-  assign quar_tick = &quar_count_q;
 
   // Per-tag state
 
@@ -170,12 +185,15 @@ module edy_np_track
   logic                                       split_cut_done;
   logic                                       split_cut_mark;
   logic                                       split_abort_req;
+  logic                                       abt_lane_free;
   rw_cmd_t                                    split_abort_cmd;
   logic                                       split_finished;
   logic        [WIN_IDX_W-1:0]                split_win;
   logic                                       split_busy;
 
   // Service stages, declared early for the splitter stall
+  logic                                       look_valid_q;
+  logic        [TAG_IDX_W-1:0]                look_tag_q;
   logic                                       svc_valid_q;
   logic        [TAG_IDX_W-1:0]                svc_tag_q;
   logic        [          1:0]                abt_valid_q;
@@ -203,9 +221,10 @@ module edy_np_track
       .tag_token_discard_q(tag_token_discard_q),
       .svc_valid_q        (svc_valid_q),
       .svc_tag_q          (svc_tag_q),
-      .abt_valid_q        (abt_valid_q),
-      .abt_tag_q          (abt_tag_q),
+      .stage_valid_q      ({look_valid_q, abt_valid_q}),
+      .stage_tag_q        ({look_tag_q, abt_tag_q}),
       .rw_trk_cmd_ready   (rw_trk_cmd_ready),
+      .abt_lane_free      (abt_lane_free),
       .split_issue        (split_issue),
       .split_tag          (split_tag),
       .split_record       (split_record),
@@ -263,12 +282,13 @@ module edy_np_track
 
   // A read that ends before any of it was handed on is answered on the abort path. Every
   // other piece keeps the one service path, so its end follows its earlier completions.
-  logic [N_TAG-1:0] abortable;
-  logic [N_TAG-1:0] in_service;
+  logic     [    N_TAG-1:0] abortable;
+  logic     [    N_TAG-1:0] in_service;
 
   always_comb begin
     in_service = '0;
     if (svc_valid_q) in_service[svc_tag_q] = 1'b1;
+    if (look_valid_q) in_service[look_tag_q] = 1'b1;
     for (int h = 0; h < 2; h++) begin
       if (abt_valid_q[h]) in_service[abt_tag_q[h]] = 1'b1;
     end
@@ -292,53 +312,103 @@ module edy_np_track
       .pick_index  (svc_pick_tag)
   );
 
-  assign svc_take = svc_pick_valid && (!svc_valid_q || svc_fire);
+  // The service has two stages. The first reads what the second needs from the tag
+  // state, so the second fires from flops. A piece's facts stay put while it waits: the
+  // splitter does not link to it, and an ended or landed piece changes no more, except
+  // that a requester going down turns it into a drop.
+  logic                     look_move;
+  rw_cmd_t                  look_cmd;
+  err_evt_t                 look_evt;
+  logic                     look_log;
+  rw_cmd_t                  svc_cmd_q;
+  err_evt_t                 svc_evt_q;
+  logic                     svc_log_q;
+  logic                     svc_last_q;
+  logic                     svc_next_valid_q;
+  logic     [TAG_IDX_W-1:0] svc_next_q;
+
+  assign look_move = look_valid_q && (!svc_valid_q || svc_fire);
+  assign svc_take  = svc_pick_valid && (!look_valid_q || look_move);
+
+  always_comb begin
+    logic [TAG_IDX_W-1:0] t;
+    t                  = look_tag_q;
+    look_cmd           = '0;
+    look_cmd.rec       = tag_record_q[t];
+    look_cmd.slot      = TAG_W'(t);
+    look_cmd.poisoned  = tag_poison_q[t];
+    look_cmd.head_frag = tag_head_frag_q[t];
+    look_cmd.tail_frag = tag_tail_frag_q[t];
+    look_cmd.status    = CPL_SC;
+    if (tag_head_discard_q[t] || tag_orphan_q[t] || err_trk_req_down) begin
+      look_cmd.action = ACT_DROP;
+    end else if (tag_ended_q[t]) begin
+      look_cmd.action   = ACT_END;
+      look_cmd.status   = tag_status_q[t];
+      look_cmd.no_stamp = tag_bridge_end_q[t];
+    end else begin
+      look_cmd.action     = ACT_FORWARD;
+      look_cmd.abort_tail = tag_cut_q[t];
+    end
+
+    look_log                = (look_cmd.action == ACT_END) && tag_timed_out_q[t];
+    look_evt                = '0;
+    look_evt.valid          = 1'b1;
+    look_evt.typ            = ERR_CPL_TIMEOUT;
+    look_evt.hdr.fmt        = FMT_3DW_NODATA;
+    look_evt.hdr.typ        = TYPE_MEM;
+    look_evt.hdr.tc         = tag_record_q[t].tc;
+    look_evt.hdr.attr       = tag_record_q[t].attr;
+    look_evt.hdr.req_id     = cfg_trk_cpl.bdf;
+    look_evt.hdr.tag        = TAG_W'(t);
+    look_evt.hdr.addr[6:0]  = tag_record_q[t].start_addr;
+    look_evt.hdr.byte_count = 12'(tag_record_q[t].piece_bytes);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      svc_valid_q <= 1'b0;
-      svc_tag_q   <= '0;
+      look_valid_q <= 1'b0;
+      look_tag_q   <= '0;
+    end else if (!look_valid_q || look_move) begin
+      look_valid_q <= svc_pick_valid;
+      look_tag_q   <= svc_pick_tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      svc_valid_q      <= 1'b0;
+      svc_tag_q        <= '0;
+      svc_cmd_q        <= '0;
+      svc_evt_q        <= '0;
+      svc_log_q        <= 1'b0;
+      svc_last_q       <= 1'b0;
+      svc_next_valid_q <= 1'b0;
+      svc_next_q       <= '0;
     end else if (!svc_valid_q || svc_fire) begin
-      svc_valid_q <= svc_pick_valid;
-      svc_tag_q   <= svc_pick_tag;
+      svc_valid_q      <= look_valid_q;
+      svc_tag_q        <= look_tag_q;
+      svc_cmd_q        <= look_cmd;
+      svc_evt_q        <= look_evt;
+      svc_log_q        <= look_log;
+      svc_last_q       <= tag_last_q[look_tag_q];
+      svc_next_valid_q <= tag_next_valid_q[look_tag_q];
+      svc_next_q       <= tag_next_q[look_tag_q];
+    end else if (err_trk_req_down) begin
+      svc_cmd_q.action <= ACT_DROP;
+      svc_log_q        <= 1'b0;
     end
   end
 
   always_comb begin
-    logic [TAG_IDX_W-1:0] t;
-    t                 = svc_tag_q;
-    svc_discard       = tag_head_discard_q[t] || tag_orphan_q[t] || err_trk_req_down;
-    svc_cmd           = '0;
-    svc_cmd.rec       = tag_record_q[t];
-    svc_cmd.slot      = TAG_W'(t);
-    svc_cmd.poisoned  = tag_poison_q[t];
-    svc_cmd.head_frag = tag_head_frag_q[t];
-    svc_cmd.tail_frag = tag_tail_frag_q[t];
-    svc_cmd.status    = CPL_SC;
-    if (svc_discard) begin
+    svc_discard = (svc_cmd_q.action == ACT_DROP) || err_trk_req_down;
+    svc_cmd     = svc_cmd_q;
+    if (err_trk_req_down) begin
       svc_cmd.action = ACT_DROP;
-    end else if (tag_ended_q[t]) begin
-      svc_cmd.action   = ACT_END;
-      svc_cmd.status   = tag_status_q[t];
-      svc_cmd.no_stamp = tag_bridge_end_q[t];
-    end else begin
-      svc_cmd.action     = ACT_FORWARD;
-      svc_cmd.abort_tail = tag_cut_q[t];
     end
-
-    svc_log                = svc_valid_q && (svc_cmd.action == ACT_END) && tag_timed_out_q[t];
-    svc_evt                = '0;
-    svc_evt.valid          = svc_log;
-    svc_evt.typ            = ERR_CPL_TIMEOUT;
-    svc_evt.hdr.fmt        = FMT_3DW_NODATA;
-    svc_evt.hdr.typ        = TYPE_MEM;
-    svc_evt.hdr.tc         = tag_record_q[t].tc;
-    svc_evt.hdr.attr       = tag_record_q[t].attr;
-    svc_evt.hdr.req_id     = cfg_trk_cpl.bdf;
-    svc_evt.hdr.tag        = TAG_W'(t);
-    svc_evt.hdr.addr[6:0]  = tag_record_q[t].start_addr;
-    svc_evt.hdr.byte_count = 12'(tag_record_q[t].piece_bytes);
-    svc_request_done       = tag_last_q[t];
+    svc_log          = svc_valid_q && svc_log_q && !err_trk_req_down;
+    svc_evt          = svc_evt_q;
+    svc_request_done = svc_last_q;
   end
 
   // Abort service: even and odd tags each have a picker and a stage, so two aborts leave
@@ -353,6 +423,7 @@ module edy_np_track
   logic [1:0]                 abt_fire;
   logic [1:0]                 abt_drop;
   logic [1:0]                 abt_done;
+  logic [1:0]                 abt_out_valid;
 
   for (genvar h = 0; h < 2; h++) begin : g_abt
     logic [HALF_TAG-1:0] request;
@@ -392,9 +463,31 @@ module edy_np_track
     assign abt_fire[h] = abt_valid_q[h] && (abt_drop[h] || rw_trk_abort_ready);
     assign abt_done[h] = abt_fire[h] && tag_last_q[abt_tag_q[h]];
 
-    assign trk_rw_abort_valid[h]  = abt_valid_q[h] && !abt_drop[h];
-    assign trk_rw_abort[h].rec    = tag_record_q[abt_tag_q[h]];
-    assign trk_rw_abort[h].status = tag_status_q[abt_tag_q[h]];
+    assign abt_out_valid[h] = abt_valid_q[h] && !abt_drop[h];
+  end
+
+  // A tagless abort of a request with nothing issued takes a lane that no stage uses
+  logic      lead_abort;
+  rw_abort_t lead_record;
+
+  assign lead_abort = split_abort_req && split_lead;
+  assign abt_lane_free = rw_trk_abort_ready && (abt_out_valid != 2'b11);
+  assign lead_record.rec = split_abort_cmd.rec;
+  assign lead_record.status = split_abort_cmd.status;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      trk_rw_abort_valid[h]  = abt_out_valid[h];
+      trk_rw_abort[h].rec    = tag_record_q[abt_tag_q[h]];
+      trk_rw_abort[h].status = tag_status_q[abt_tag_q[h]];
+    end
+    if (lead_abort && !abt_out_valid[1]) begin
+      trk_rw_abort_valid[1] = 1'b1;
+      trk_rw_abort[1]       = lead_record;
+    end else if (lead_abort && !abt_out_valid[0]) begin
+      trk_rw_abort_valid[0] = 1'b1;
+      trk_rw_abort[0]       = lead_record;
+    end
   end
 
   // A timeout log is held for one free event slot, and the next timeout waits for it.
@@ -406,7 +499,8 @@ module edy_np_track
   assign svc_fire = svc_valid_q && rw_trk_cmd_ready && svc_log_ok;
 
   // Command port: served pieces first, then the splitter's tagless aborts
-  assign trk_rw_cmd_valid = (svc_valid_q && svc_log_ok) || (split_abort_req && !svc_valid_q);
+  assign trk_rw_cmd_valid = (svc_valid_q && svc_log_ok) ||
+                            (split_abort_req && !split_lead && !svc_valid_q);
   assign trk_rw_cmd = svc_valid_q ? svc_cmd : split_abort_cmd;
 
   // Error events
@@ -428,6 +522,23 @@ module edy_np_track
         held_evt_q   <= svc_evt;
         held_valid_q <= 1'b1;
       end
+    end
+  end
+
+  // The slot of the piece being rewritten stays taken until the rewriter has read its rows,
+  // because a reused tag would overwrite them while the egress holds the rewriter back
+  logic                 reading_valid_q;
+  logic [TAG_IDX_W-1:0] reading_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reading_valid_q <= 1'b0;
+      reading_tag_q   <= '0;
+    end else if (svc_fire && svc_cmd.action == ACT_FORWARD) begin
+      reading_valid_q <= 1'b1;
+      reading_tag_q   <= svc_tag_q;
+    end else if (rw_trk_rows_read) begin
+      reading_valid_q <= 1'b0;
     end
   end
 
@@ -472,8 +583,9 @@ module edy_np_track
         logic [TAG_IDX_W-1:0] index;
         index = TAG_IDX_W'(t);
 
-        // Release once served, token passed, and no late completion can come
+        // Release once served, token passed, rows read out, and no late completion can come
         if (tag_alloc_q[t] && tag_served_q[t] && tag_passed_q[t] &&
+            !(reading_valid_q && reading_tag_q == index) &&
             (!tag_far_open_q[t] || tag_quar_q[t] == QUAR_DONE)) begin
           tag_alloc_q[t] <= 1'b0;
         end
@@ -566,8 +678,7 @@ module edy_np_track
             tag_token_discard_q[t] <= svc_token_discard;
           end
         end
-        if (svc_fire && !tag_last_q[svc_tag_q] && tag_next_valid_q[svc_tag_q] &&
-            tag_next_q[svc_tag_q] == index) begin
+        if (svc_fire && !svc_last_q && svc_next_valid_q && svc_next_q == index) begin
           tag_head_q[t]         <= 1'b1;
           tag_head_discard_q[t] <= svc_token_discard;
         end
@@ -651,33 +762,53 @@ module edy_np_track
   logic [WIN_IDX_W-1:0]                 done_svc_win;
 
   assign done_svc     = svc_fire && svc_request_done;
-  assign done_svc_win = tag_record_q[svc_tag_q].win;
+  assign done_svc_win = svc_cmd_q.rec.win;
   assign done_split   = split_finished;
+
+  // Steps are counted per window and added a cycle later, to keep the service handshakes
+  // off the adders
+  logic [N_WIN-1:0][1:0] inflight_up_q;
+  logic [N_WIN-1:0][2:0] inflight_down_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_up_q   <= '0;
+      inflight_down_q <= '0;
+    end else begin
+      for (int w = 0; w < N_WIN; w++) begin
+        logic [1:0] up;
+        logic [2:0] down;
+        up   = '0;
+        down = '0;
+        for (int s = 0; s < N_SLOT; s++) begin
+          if (oq_trk_inflight_inc[s] && oq_trk_inflight_win[s] == WIN_IDX_W'(w)) begin
+            up = up + 1'b1;
+          end
+        end
+        if (done_svc && done_svc_win == WIN_IDX_W'(w)) begin
+          down = down + 1'b1;
+        end
+        if (done_split && split_win == WIN_IDX_W'(w)) begin
+          down = down + 1'b1;
+        end
+        for (int h = 0; h < 2; h++) begin
+          if (abt_done[h] && tag_record_q[abt_tag_q[h]].win == WIN_IDX_W'(w)) begin
+            down = down + 1'b1;
+          end
+        end
+        inflight_up_q[w]   <= up;
+        inflight_down_q[w] <= down;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q <= '0;
     end else begin
       for (int w = 0; w < N_WIN; w++) begin
-        logic [INFLIGHT_W-1:0] count;
-        count = inflight_q[w];
-        for (int s = 0; s < N_SLOT; s++) begin
-          if (oq_trk_inflight_inc[s] && oq_trk_inflight_win[s] == WIN_IDX_W'(w)) begin
-            count = count + 1'b1;
-          end
-        end
-        if (done_svc && done_svc_win == WIN_IDX_W'(w)) begin
-          count = count - 1'b1;
-        end
-        if (done_split && split_win == WIN_IDX_W'(w)) begin
-          count = count - 1'b1;
-        end
-        for (int h = 0; h < 2; h++) begin
-          if (abt_done[h] && tag_record_q[abt_tag_q[h]].win == WIN_IDX_W'(w)) begin
-            count = count - 1'b1;
-          end
-        end
-        inflight_q[w] <= count;
+        inflight_q[w] <= inflight_q[w] + INFLIGHT_W'(inflight_up_q[w]) -
+                         INFLIGHT_W'(inflight_down_q[w]);
       end
     end
   end
@@ -715,7 +846,7 @@ module edy_np_track
     if (!rst_n) begin
       trk_err_flush_done <= 1'b0;
     end else begin
-      trk_err_flush_done <= !split_busy && !svc_valid_q && (abt_valid_q == '0) &&
+      trk_err_flush_done <= !split_busy && !svc_valid_q && !look_valid_q && (abt_valid_q == '0) &&
                             ((tag_alloc_q & ~tag_served_q) == '0);
     end
   end

@@ -3,18 +3,18 @@
 # and is left out of the default run because it takes over ten minutes.
 
 REPO := $(abspath ../../..)
-BUILD_DIR ?= $(REPO)/build/np/np_track
+BUILD_DIR ?= $(REPO)/build/unit/np_track
 CONFIGS ?= tags256 tags32 tags512
 QUAR_LOG2 ?= 14
 
 TESTS_common := test_reads_basic test_full_table_far_down test_staging_worst_order \
-  test_one_tag_per_512_byte_read
+  test_one_tag_per_512_byte_read test_slot_held_while_rows_wait
 TESTS_tags256 := $(TESTS_common) test_reads_every_size test_small_alignments \
   test_unexpected_and_bad_completions test_status_and_poison test_timeout_short \
-  test_tag_quarantine test_requester_down_orphans test_inflight_counts
+  test_tag_quarantine test_requester_down_orphans test_inflight_counts test_far_down_mixed_paths
 TESTS_tags32 := $(TESTS_common)
 TESTS_timeout64 := test_timeout_64ms
-TESTS_tags512 := $(TESTS_common) test_flush_512_tags_in_400_cycles
+TESTS_tags512 := $(TESTS_common) test_flush_512_tags_in_400_cycles test_far_down_mixed_paths
 
 JOBS ?= 3
 

@@ -458,6 +458,70 @@ async def test_flush_512_tags_in_400_cycles(dut):
 
 
 @np_test
+async def test_far_down_mixed_paths(dut):
+    """Far side down while some long reads have their first piece answered: those end behind
+    their data on the completion path, the untouched reads on the abort path, with the egress
+    holding off both paths at random."""
+    bench = Bench(dut, seed=59, n_tag=N_TAG)
+    await bench.reset()
+    bench.abort_ready_prob = 0.5
+    bench.cpl_ready_prob = 0.7
+    limit = model.piece_limit(bench.cfg_cpl["max_read_req"])
+    answered = set()
+
+    def policy(piece):
+        if piece["index"] == 0 and piece["ident"] in answered:
+            plan = model.completer_split(piece, 64, "rcb", bench.rng)
+            return [(2 + i, completion_tlp(piece, cpl)) for i, cpl in enumerate(plan)]
+        return []
+
+    bench.far_policy = policy
+    part = []
+    for index in range(48):
+        len_dw = 200 if index % 2 else bench.rng.choice((1, 8, 64))
+        address = 0xA000_0000 + index * 4096 + (index % 4) * 0x44
+        first = model.split_request(address, len_dw, 0xF, 0xF, limit)[0]
+        first_bytes = model.read_byte_count(first["len"], first["first_be"], first["last_be"])
+        ident = len(bench.checks)
+        if index % 4 == 1:
+            answered.add(ident)
+            part.append(ident)
+        bench.add_read(address, len_dw, expect_status=CPL_CA,
+                       status_at=first_bytes if ident in answered else 0, bridge_status=True)
+    pieces = len(bench.expected_pieces)
+    assert await bench.run_until(lambda: len(bench.piece_log) == pieces, 2000), "pieces not issued"
+    assert await bench.run_until(
+        lambda: all(bench.checks[i].received == bench.checks[i].status_at for i in part), 2000), \
+        "first pieces not forwarded"
+    bench.cpl_down = 1
+    for piece in bench.piece_log:
+        piece["finished"] = True
+    assert await bench.run_until(bench.all_done, 2000), "aborts did not finish"
+    assert bench.aborts_taken == 48 - len(part), f"{bench.aborts_taken} aborts on the abort path"
+    dut._log.info("%d reads ended on the completion path, %d on the abort path", len(part),
+                  bench.aborts_taken)
+    await bench.run(5)
+    assert bench.flush_done, "flush not reported done"
+    bench.finish()
+
+
+@np_test
+async def test_slot_held_while_rows_wait(dut):
+    """The egress takes rows slowly while tags recycle fast: a tag is not given to a new read
+    before the rewriter has read the rows of its last piece out of the buffer."""
+    bench = Bench(dut, seed=61, n_tag=N_TAG)
+    await bench.reset()
+    bench.row_pop_prob = 0.12
+    # Reads come slower than the rewriter finishes them, so the lowest tags come back at any
+    # table size. The egress takes about one row in five cycles, and each read has nine rows.
+    for index in range(64):
+        bench.add_read(0x6000_0020 + index * 4096, 128)
+        await bench.run(40)
+    assert await bench.run_until(bench.all_done, 12000), "reads did not finish"
+    bench.finish()
+
+
+@np_test
 async def test_inflight_counts(dut):
     """In-flight counts per window rise at acceptance and fall with each read's last completion."""
     bench = Bench(dut, seed=53, n_tag=N_TAG)
