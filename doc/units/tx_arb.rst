@@ -3,7 +3,8 @@ Egress arbiter and local completer
 
 The egress (``edy_tx_arb``, one per side) builds the controller's 512-bit TX stream from five
 sources: crossing posted writes from the far ordering queue, posted writes of the atomic engine,
-requests from the tracker, rewritten completions and local completions. It packs up to two TLPs
+requests from the tracker, rewritten completions and local completions. A sixth input, the abort
+path of the rewriter, carries data-less completer aborts only. It packs up to two TLPs
 per beat, sends posted writes strictly in sequence order, holds requests and completions behind
 the writes they must not pass, splits writes to this side's max payload size and keeps within the
 controller's credits. The local completer (``edy_lcq``, one per side) answers the requests that
@@ -64,17 +65,36 @@ registered copy, so a new head waits one cycle. Completions that the bridge make
 Unsupported Request or Completer Abort status carry ``no_stamp`` and never wait.
 
 The classes take turns (posted, requests, completions), and the two completion sources take turns
-within theirs. Posted writes never wait for a stamp. The one exception to the turns is an abort
-from the rewriter (a completion with ``no_stamp``), which goes first, so a link-down flush is not
-held behind a posted backlog. The turns still put a posted write in segment 1 of such a beat, and a
-long write then owns the beats that follow.
+within theirs. Posted writes never wait for a stamp. An abort from the rewritten completion source
+(a completion with ``no_stamp``, sent there when data of its read went before it) skips the turn
+and goes first. The turns still put a posted write in segment 1 of such a beat, and a long write
+then owns the beats that follow.
+
+Aborts
+------
+
+When a side fails, the tracker of the other direction answers every read it holds with Completer
+Abort, up to 512 of them. Those that have sent no data come on the abort path, two per cycle
+(``rw_tx_abort_valid[1:0]``, ``rw_tx_abort[1:0]``). We encode their 3DW headers on the way into a
+four-entry queue, and ``tx_rw_abort_ready`` is high while the queue has room for two, so it comes
+from a flop.
+
+An abort starts in segment 0 whenever no TLP is open, ahead of every class and without a stamp,
+and a second abort takes segment 1 of the same beat. Beside a lone abort, segment 1 goes to the
+turns, but only to a TLP that ends there and never to another completion, so a long write cannot
+hold the next abort for eight beats. Aborts never start behind another TLP in segment 1, because
+that would put the turn logic in front of the abort decision, and a waiting abort then takes
+segment 0 of the next beat. Aborts take completion header credit like any completion, two in a
+beat that carries two. With infinite completion credit, as hosts advertise, a queue of aborts
+leaves at two per beat, so 128 aborts take 64 beats.
 
 Credits
 -------
 
 Each class keeps consumed header and data counters. A TLP may start when, for both kinds,
 ``(limit - (consumed + needed)) mod 2^W <= 2^(W-1)`` or the class is infinite, and its credits are
-taken at its start. The room ``limit - consumed`` is registered, so a class that took credit in one
+taken at its start. Only the completion class can start two TLPs in one beat (two aborts), and
+then takes two headers. The room ``limit - consumed`` is registered, so a class that took credit in one
 cycle sits out the next unless it is infinite. A nullified TLP keeps its credits. While
 ``link_up`` is low the counters are held at zero, because flow control starts again when the link
 returns.
@@ -112,7 +132,7 @@ Link down
 While ``err_tx_down`` is high the egress starts no TLP. An open TLP ends in the next beat with
 ``eop`` at dword 0 of segment 0 and ``nullify``. The heads of the request and completion sources
 and of the atomic engine are popped and dropped (a completion's rows too), one per source per
-cycle. The crossing posted source is not popped, because the far ordering queue flushes it, and
+cycle, and the abort queue drops two per cycle. The crossing posted source is not popped, because the far ordering queue flushes it, and
 its entries already in our head queue are dropped. The expected sequence number and
 ``tx_posted_sent`` follow ``oq_tx_seq_count`` of the far queue, so they agree again when the side
 comes back. ``tx_err_idle`` is high when no TLP is open and the beat queue is empty.
@@ -185,6 +205,12 @@ the writes that had left before it, and every TLP against the credits.
      - reset in mid-traffic and traffic from the first cycle after it
    * - ``test_random_mix``
      - all sources, finite credits and backpressure
+   * - ``test_abort_pairs``
+     - 128 aborts behind waiting writes and completions, two per beat
+   * - ``test_abort_credits_and_mix``
+     - aborts among all sources with backpressure and finite completion credit
+   * - ``test_abort_link_down``
+     - aborts dropped toward a down side, paired again once it is back
    * - ``test_register_reads``, ``test_rejects``, ``test_mixed_backpressure``
      - the local completer: data placement, byte counts and lower addresses, stamps
 
@@ -200,8 +226,12 @@ Results
      - 850 beats in 853 cycles (8.5 beats per write)
    * - posted header, queue head to TX port
      - 3 cycles
-   * - synthesis of one ``edy_tx_arb`` alone, slow corner, 250 ps at every port
-     - 43,900 cells, 9,652 flops, 1.876 ns met with 33 ps to spare by the layout estimate
+   * - 128 queued aborts, controller always ready
+     - 64 beats with two aborts, the last out 66 cycles after the first was offered
+   * - synthesis of one ``edy_tx_arb`` alone, slow corner, chip constraints
+     - 44,690 cells, 10,044 flops, 1.876 ns met with 20 ps to spare by the layout estimate
+   * - same run, worst slack with ideal clocks before repair
+     - -273 ps (-305 ps before the abort path was added)
 
 The unit was synthesized on its own only. The scheduler's decision, from the head queues through
 the turn logic to the row registers and the row pops, is the longest path. At the top level those

@@ -22,6 +22,12 @@ module edy_tx_arb_chk
     input logic       [ROWS_PER_SLOT-1:0]      oq_tx_row_pop,
     input logic       [ROWS_PER_SLOT-1:0]      rw_tx_row_valid,
     input logic       [ROWS_PER_SLOT-1:0]      rw_tx_row_pop,
+    input logic       [              1:0]      rw_tx_abort_valid,
+    input logic                                tx_rw_abort_ready,
+    input logic       [              1:0]      abt_valid,
+    input logic       [              1:0]      abt_pop,
+    input logic       [              1:0]      abt_lane,
+    input logic                                sched_room,
     input logic                                oq_tx_post_valid,
     input logic                                tx_oq_post_ready,
     input seq_t                                tx_posted_sent,
@@ -107,6 +113,26 @@ module edy_tx_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n) rw_tx_row_pop[1] |-> rw_tx_row_pop[0]);
   a_rw_pop_present :
   assert property (@(posedge clk) disable iff (!rst_n) (rw_tx_row_pop & ~rw_tx_row_valid) == '0);
+
+  // Abort path
+  a_abort_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rw_tx_abort_valid != 2'b10);
+  a_abort_pop_order :
+  assert property (@(posedge clk) disable iff (!rst_n) abt_pop != 2'b10);
+  a_abort_pop_present :
+  assert property (@(posedge clk) disable iff (!rst_n) (abt_pop & ~abt_valid) == '0);
+  a_abort_down_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) err_tx_down |-> abt_lane == '0);
+  // With infinite completion credit nothing holds a waiting abort back
+  a_abort_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abt_valid[0] && !open_valid && !err_tx_down && !drop_go && ctl_tx_credit.cplh_inf &&
+    sched_room |-> abt_lane[0]);
+  a_abort_no_open_after :
+  assert property (@(posedge clk) disable iff (!rst_n) abt_lane[0] |=> !open_valid);
+  a_abort_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abt_lane[0] && abt_valid[1] && ctl_tx_credit.cplh_inf |-> abt_lane[1]);
 
   // Down side: the posted queue is left alone and nothing new starts
   a_down_no_posted_take :
@@ -246,7 +272,7 @@ module edy_tx_arb_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       posted_wait <= '0;
-    end else if (!posted_ready || split_start || drop_go || posted_start) begin
+    end else if (!posted_ready || split_start || drop_go || posted_start || abt_lane != '0) begin
       posted_wait <= '0;
     end else if (ctl_tx_ready) begin
       posted_wait <= posted_wait + 1'b1;
@@ -257,6 +283,8 @@ module edy_tx_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n) posted_wait < WAIT_W'(POSTED_WAIT_MAX));
 
   // Cover points
+  c_abort_pair :
+  cover property (@(posedge clk) disable iff (!rst_n) abt_lane == 2'b11);
   c_two_starts :
   cover property (@(posedge clk) disable iff (!rst_n)
     tx_ctl_valid && ctl_tx_ready && tx_ctl_sop == 2'b11);
@@ -268,40 +296,46 @@ module edy_tx_arb_chk
   cover property (@(posedge clk) disable iff (!rst_n) drop_go);
 
   logic unused_inputs;
-  assign unused_inputs = ^{oq_tx_post_valid, cfg_tx};
+  assign unused_inputs = ^{oq_tx_post_valid, cfg_tx, tx_rw_abort_ready};
 
 endmodule
 
 bind edy_tx_arb edy_tx_arb_chk u_edy_tx_arb_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .ctl_tx_ready    (ctl_tx_ready),
-    .ctl_tx_credit   (ctl_tx_credit),
-    .cfg_tx          (cfg_tx),
-    .err_tx_down     (err_tx_down),
-    .tx_ctl_valid    (tx_ctl_valid),
-    .tx_ctl_data     (tx_ctl_data),
-    .tx_ctl_sop      (tx_ctl_sop),
-    .tx_ctl_eop      (tx_ctl_eop),
-    .tx_ctl_eop_dw   (tx_ctl_eop_dw),
-    .tx_ctl_nullify  (tx_ctl_nullify),
-    .oq_tx_row_valid (oq_tx_row_valid),
-    .oq_tx_row_pop   (tx_oq_row_pop),
-    .rw_tx_row_valid (rw_tx_row_valid),
-    .rw_tx_row_pop   (tx_rw_row_pop),
-    .oq_tx_post_valid(oq_tx_post_valid),
-    .tx_oq_post_ready(tx_oq_post_ready),
-    .tx_posted_sent  (tx_posted_sent),
-    .tx_err_idle     (tx_err_idle),
-    .head_valid      (~head_empty),
-    .head_pop        (head_pop),
-    .head_cand       (head_cand),
-    .posted_order_ok (u_sched.order_ok[SRC_OQ]),
-    .posted_credit_ok(u_sched.credit_ok[SRC_OQ]),
-    .elig0           (u_sched.elig0),
-    .issue_next      (u_sched.issue_next),
-    .split_start     (split_start),
-    .drop_go         (u_sched.drop_go),
-    .open_valid      (u_sched.open_valid)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ctl_tx_ready     (ctl_tx_ready),
+    .ctl_tx_credit    (ctl_tx_credit),
+    .cfg_tx           (cfg_tx),
+    .err_tx_down      (err_tx_down),
+    .tx_ctl_valid     (tx_ctl_valid),
+    .tx_ctl_data      (tx_ctl_data),
+    .tx_ctl_sop       (tx_ctl_sop),
+    .tx_ctl_eop       (tx_ctl_eop),
+    .tx_ctl_eop_dw    (tx_ctl_eop_dw),
+    .tx_ctl_nullify   (tx_ctl_nullify),
+    .oq_tx_row_valid  (oq_tx_row_valid),
+    .oq_tx_row_pop    (tx_oq_row_pop),
+    .rw_tx_row_valid  (rw_tx_row_valid),
+    .rw_tx_row_pop    (tx_rw_row_pop),
+    .rw_tx_abort_valid(rw_tx_abort_valid),
+    .tx_rw_abort_ready(tx_rw_abort_ready),
+    .abt_valid        (abt_valid),
+    .abt_pop          (abt_pop),
+    .abt_lane         (u_sched.abt_lane),
+    .sched_room       (room),
+    .oq_tx_post_valid (oq_tx_post_valid),
+    .tx_oq_post_ready (tx_oq_post_ready),
+    .tx_posted_sent   (tx_posted_sent),
+    .tx_err_idle      (tx_err_idle),
+    .head_valid       (~head_empty),
+    .head_pop         (head_pop),
+    .head_cand        (head_cand),
+    .posted_order_ok  (u_sched.order_ok[SRC_OQ]),
+    .posted_credit_ok (u_sched.credit_ok[SRC_OQ]),
+    .elig0            (u_sched.elig0),
+    .issue_next       (u_sched.issue_next),
+    .split_start      (split_start),
+    .drop_go          (u_sched.drop_go),
+    .open_valid       (u_sched.open_valid)
 );
 // verilator lint_on SYNCASYNCNET

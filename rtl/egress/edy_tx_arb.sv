@@ -3,7 +3,8 @@
 // feed a two-entry head queue, where we work out once what the scheduler
 // needs to know about a TLP. The scheduler fills beats two TLPs at a time
 // and the packer rotates address-aligned rows into them, three cycles from
-// a source head to the controller.
+// a source head to the controller. Aborts of the rewriter have a header-only
+// queue of their own and go ahead of everything, two per beat.
 module edy_tx_arb
   import edy_pkg::*;
   import edy_tx_pkg::*;
@@ -39,6 +40,8 @@ module edy_tx_arb
     input cpl_out_t                     rw_tx_cpl,
     input logic     [ROWS_PER_SLOT-1:0] rw_tx_row_valid,
     input row_t     [ROWS_PER_SLOT-1:0] rw_tx_row,
+    input logic     [              1:0] rw_tx_abort_valid,
+    input cpl_out_t [              1:0] rw_tx_abort,
     input logic                         lcq_tx_cpl_valid,
     input cpl_out_t                     lcq_tx_cpl,
     input row_t                         lcq_tx_row,
@@ -57,6 +60,7 @@ module edy_tx_arb
     output logic                     tx_trk_np_ready,
     output logic                     tx_rw_cpl_ready,
     output logic [ROWS_PER_SLOT-1:0] tx_rw_row_pop,
+    output logic                     tx_rw_abort_ready,
     output logic                     tx_lcq_cpl_ready,
     output seq_t                     tx_posted_sent,
     output logic                     tx_err_idle
@@ -223,6 +227,37 @@ module edy_tx_arb
       .fifo_count(lcq_count)
   );
 
+  // Aborts: the rewriter hands over up to two when there is room for two
+  logic [1:0]                abt_push;
+  logic [1:0][ABT_HDR_W-1:0] abt_in;
+  logic [1:0]                abt_pop;
+  logic [1:0]                abt_valid;
+  logic [1:0][ABT_HDR_W-1:0] abt_head;
+  logic                      abt_room;
+
+  assign tx_rw_abort_ready = running && abt_room;
+  assign abt_push = rw_tx_abort_valid & {2{tx_rw_abort_ready}};
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      abt_in[k] = ABT_HDR_W'(hdr_encode(out_hdr(rw_tx_abort[k].hdr)));
+    end
+  end
+
+  edy_tx_abort_queue #(
+      .WIDTH(ABT_HDR_W),
+      .DEPTH(ABT_DEPTH)
+  ) u_abt_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .queue_push      (abt_push),
+      .queue_wdata     (abt_in),
+      .queue_pop       (abt_pop),
+      .queue_head_valid(abt_valid),
+      .queue_head      (abt_head),
+      .queue_room_two  (abt_room)
+  );
+
   // Split of crossing writes to this side's max payload
   logic split_start;
   logic split_clear;
@@ -267,6 +302,7 @@ module edy_tx_arb
 
   // Credits
   logic [N_CLASS-1:0]                  credit_take;
+  logic [N_CLASS-1:0]                  credit_take_two;
   logic [N_CLASS-1:0][     CRED_W-1:0] credit_take_data;
   logic [N_CLASS-1:0][ HDR_CRED_W-1:0] hdr_avail;
   logic [N_CLASS-1:0][DATA_CRED_W-1:0] data_avail;
@@ -280,6 +316,7 @@ module edy_tx_arb
       .ctl_tx_credit          (ctl_tx_credit),
       .cfg_tx_link_up         (cfg_tx.link_up),
       .sched_credit_take      (credit_take),
+      .sched_credit_take_two  (credit_take_two),
       .sched_credit_take_data (credit_take_data),
       .credit_sched_hdr_avail (hdr_avail),
       .credit_sched_data_avail(data_avail),
@@ -319,18 +356,22 @@ module edy_tx_arb
       .oq_sched_tlp_bad       (oq_tx_row_tlp_bad),
       .rw_sched_row_valid     (rw_tx_row_valid),
       .rw_sched_row           (rw_tx_row),
+      .abt_sched_valid        (abt_valid),
+      .abt_sched_hdr          (abt_head),
       .credit_sched_hdr_avail (hdr_avail),
       .credit_sched_data_avail(data_avail),
       .credit_sched_hdr_inf   (hdr_inf),
       .credit_sched_data_inf  (data_inf),
       .credit_sched_hold      (credit_hold),
       .sched_credit_take      (credit_take),
+      .sched_credit_take_two  (credit_take_two),
       .sched_credit_take_data (credit_take_data),
       .sched_head_pop         (head_pop),
       .sched_split_start      (split_start),
       .sched_split_clear      (split_clear),
       .sched_oq_row_pop       (tx_oq_row_pop),
       .sched_rw_row_pop       (tx_rw_row_pop),
+      .sched_abt_pop          (abt_pop),
       .sched_pack_valid_s2    (beat_valid_s2),
       .sched_pack_ctl_s2      (beat_ctl_s2),
       .sched_pack_carry0_s2   (carry0_s2),

@@ -8,6 +8,7 @@ module edy_tx_credit
     input  tx_credit_t                                ctl_tx_credit,
     input  logic                                      cfg_tx_link_up,
     input  logic       [N_CLASS-1:0]                  sched_credit_take,
+    input  logic       [N_CLASS-1:0]                  sched_credit_take_two,
     input  logic       [N_CLASS-1:0][     CRED_W-1:0] sched_credit_take_data,
     output logic       [N_CLASS-1:0][ HDR_CRED_W-1:0] credit_sched_hdr_avail,
     output logic       [N_CLASS-1:0][DATA_CRED_W-1:0] credit_sched_data_avail,
@@ -33,17 +34,18 @@ module edy_tx_credit
 
   for (genvar c = 0; c < N_CLASS; c++) begin : g_class
     // Consumed counts restart with flow control after the link comes back
-    logic              take;
+    logic [       1:0] take;
     logic [CRED_W-1:0] take_data;
 
     // The take is registered before it is added, to keep the adders off the
     // scheduler's decision path
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        take      <= 1'b0;
+        take      <= '0;
         take_data <= '0;
       end else begin
-        take      <= sched_credit_take[c];
+        // Two headers when a beat carries two aborts
+        take      <= {sched_credit_take_two[c], sched_credit_take[c] && !sched_credit_take_two[c]};
         take_data <= sched_credit_take[c] ? sched_credit_take_data[c] : '0;
       end
     end
@@ -55,8 +57,8 @@ module edy_tx_credit
       end else if (!cfg_tx_link_up) begin
         hdr_used[c]  <= '0;
         data_used[c] <= '0;
-      end else if (take) begin
-        hdr_used[c]  <= hdr_used[c] + 1'b1;
+      end else if (take != '0) begin
+        hdr_used[c]  <= hdr_used[c] + HDR_CRED_W'(take);
         data_used[c] <= data_used[c] + DATA_CRED_W'(take_data);
       end
     end

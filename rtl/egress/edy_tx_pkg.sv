@@ -14,6 +14,10 @@ package edy_tx_pkg;
   // Beats buffered between the packer and the controller
   localparam int unsigned OUT_DEPTH = 4;
 
+  // Aborts of the rewriter waiting for the scheduler, as encoded 3DW headers
+  localparam int unsigned ABT_DEPTH = 4;
+  localparam int unsigned ABT_HDR_W = 96;
+
   // Largest piece we ever send, in dwords
   localparam int unsigned MPS_MAX_DW = MPS_SUPPORTED / 4;
 
@@ -174,6 +178,12 @@ package edy_tx_pkg;
   function automatic logic hdr_fits(input logic [HDR_CRED_W-1:0] avail);
     logic [HDR_CRED_W-1:0] left;
     left = avail - HDR_CRED_W'(1);
+    return left <= HDR_CRED_W'(1 << (HDR_CRED_W - 1));
+  endfunction
+
+  function automatic logic hdr_fits_two(input logic [HDR_CRED_W-1:0] avail);
+    logic [HDR_CRED_W-1:0] left;
+    left = avail - HDR_CRED_W'(2);
     return left <= HDR_CRED_W'(1 << (HDR_CRED_W - 1));
   endfunction
 

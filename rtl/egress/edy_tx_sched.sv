@@ -2,8 +2,9 @@
 // carries: the rest of the TLP already open, or up to two new TLPs, the
 // second starting in segment 1 when the first ends in segment 0. Posted
 // writes go in sequence order, the other classes once their stamp has been
-// sent, and the classes take turns. The rows a beat needs are popped and
-// registered here, and the packer rotates them in the next cycle.
+// sent, and the classes take turns. Aborts of the rewriter skip the turns
+// and go two per beat. The rows a beat needs are popped and registered
+// here, and the packer rotates them in the next cycle.
 module edy_tx_sched
   import edy_pkg::*;
   import edy_tx_pkg::*;
@@ -31,6 +32,10 @@ module edy_tx_sched
     input logic [ROWS_PER_SLOT-1:0] rw_sched_row_valid,
     input row_t [ROWS_PER_SLOT-1:0] rw_sched_row,
 
+    // Aborts, as encoded headers
+    input logic [1:0]                abt_sched_valid,
+    input logic [1:0][ABT_HDR_W-1:0] abt_sched_hdr,
+
     // Credits
     input  logic [N_CLASS-1:0][ HDR_CRED_W-1:0] credit_sched_hdr_avail,
     input  logic [N_CLASS-1:0][DATA_CRED_W-1:0] credit_sched_data_avail,
@@ -38,6 +43,7 @@ module edy_tx_sched
     input  logic [N_CLASS-1:0]                  credit_sched_data_inf,
     input  logic [N_CLASS-1:0]                  credit_sched_hold,
     output logic [N_CLASS-1:0]                  sched_credit_take,
+    output logic [N_CLASS-1:0]                  sched_credit_take_two,
     output logic [N_CLASS-1:0][     CRED_W-1:0] sched_credit_take_data,
 
     // Pops
@@ -46,6 +52,7 @@ module edy_tx_sched
     output logic                     sched_split_clear,
     output logic [ROWS_PER_SLOT-1:0] sched_oq_row_pop,
     output logic [ROWS_PER_SLOT-1:0] sched_rw_row_pop,
+    output logic [              1:0] sched_abt_pop,
 
     // Beat toward the packer
     output logic         sched_pack_valid_s2,
@@ -139,6 +146,11 @@ module edy_tx_sched
   logic      [              1:0]      oq_pop_count;
   logic      [              1:0]      rw_pop_count;
 
+  // Abort lanes: segment 0 and segment 1
+  logic      [              1:0]      abt_lane;
+  logic                               abt_credit_one;
+  logic                               abt_credit_two;
+
   // First-beat placement of each head in either segment
   for (genvar s = 0; s < N_SRC; s++) begin : g_src
     assign place0[s] = place(
@@ -227,6 +239,19 @@ module edy_tx_sched
                  && order_ok[SRC_OQ] && split_sched_need_whole && !oq_drain
                  && oq_sched_row_valid[0] && oq_sched_tlp_done && oq_sched_tlp_bad;
 
+  // Aborts need one completion header each and no data
+  assign abt_credit_one = credit_sched_hdr_inf[CLASS_CPL] ||
+                          (!credit_sched_hold[CLASS_CPL] && hdr_fits(
+      credit_sched_hdr_avail[CLASS_CPL]
+  ));
+  assign abt_credit_two = credit_sched_hdr_inf[CLASS_CPL] ||
+                          (!credit_sched_hold[CLASS_CPL] &&
+                           hdr_fits_two(
+      credit_sched_hdr_avail[CLASS_CPL]
+  ));
+  assign abt_lane[0] = !open_valid && !err_sched_down && pack_sched_room && !drop_go &&
+                       abt_sched_valid[0] && abt_credit_one;
+
   // Segment 0
   always_comb begin
     for (int s = 0; s < N_SRC; s++) begin
@@ -242,7 +267,7 @@ module edy_tx_sched
     class_elig0 = '0;
     for (int s = 0; s < N_SRC; s++) class_elig0[SRC_CLASS[s]] |= elig0[s];
     first_pick = pick_class(class_elig0, rr_class);
-    first_go   = first_pick[2] && pack_sched_room && !drop_go;
+    first_go   = first_pick[2] && pack_sched_room && !drop_go && !abt_lane[0];
     first_src  = pick_src(elig0, tx_class_e'(first_pick[1:0]), rr_cpl_lcq);
     // Aborts made by the bridge skip the turn
     if (elig0[SRC_RW] && head_sched_cand[SRC_RW].no_stamp) first_src = SRC_RW;
@@ -268,7 +293,10 @@ module edy_tx_sched
   end
 
   // Segment 1
-  assign seg1_free = (cont_go && cont_ends_seg0) || (first_go && first_place.ends_seg0);
+  assign seg1_free = (cont_go && cont_ends_seg0) || (first_go && first_place.ends_seg0) || abt_lane[0];
+
+  // A second abort only beside the first, to keep the abort lanes off the turns
+  assign abt_lane[1] = abt_lane[0] && abt_sched_valid[1] && abt_credit_two;
 
   always_comb begin
     for (int s = 0; s < N_SRC; s++) begin
@@ -276,6 +304,9 @@ module edy_tx_sched
       if (cont_go && (open_src == tx_src_e'(s)) && cont_need) rows_offset[s] = 2'd1;
       elig1[s] = base_ok[s] && ((rows_offset[s] + 2'(place1[s].first_rows)) <= rows_avail[s]);
       if (first_go && (SRC_CLASS[s] == first_class)) elig1[s] = 1'b0;
+      // Beside a lone abort only a TLP that ends in segment 1, so the next abort is not held
+      // behind a long write
+      if (abt_lane[0] && ((SRC_CLASS[s] == CLASS_CPL) || !place1[s].ends)) elig1[s] = 1'b0;
       if (open_valid && (open_src == tx_src_e'(s)) && !cont_hand_over) elig1[s] = 1'b0;
     end
     if (split_sched_need_whole && (!whole_ok || (open_valid && open_src == SRC_OQ))) begin
@@ -290,10 +321,12 @@ module edy_tx_sched
   always_comb begin
     class_elig1 = '0;
     for (int s = 0; s < N_SRC; s++) class_elig1[SRC_CLASS[s]] |= elig1[s];
-    second_start = first_go ? tx_class_e'((32'(first_class) + 1) % N_CLASS) : rr_class;
+    if (first_go) second_start = tx_class_e'((32'(first_class) + 1) % N_CLASS);
+    else if (abt_lane[0]) second_start = CLASS_P;
+    else second_start = rr_class;
     second_pick = pick_class(class_elig1, second_start);
-    second_go = seg1_free && second_pick[2];
-    second_src = pick_src(elig1, tx_class_e'(second_pick[1:0]), rr_cpl_lcq);
+    second_go   = seg1_free && second_pick[2] && !abt_lane[1];
+    second_src  = pick_src(elig1, tx_class_e'(second_pick[1:0]), rr_cpl_lcq);
   end
 
   always_comb begin
@@ -370,6 +403,12 @@ module edy_tx_sched
     end
   end
 
+  // Aborts toward a down side are dropped
+  always_comb begin
+    if (err_sched_down) sched_abt_pop = abt_sched_valid;
+    else sched_abt_pop = {abt_lane[0] && abt_lane[1], abt_lane[0] || abt_lane[1]};
+  end
+
   // Head pops, including what a down side discards
   logic rw_discard;
 
@@ -412,7 +451,10 @@ module edy_tx_sched
   // controller returns them.
   always_comb begin
     sched_credit_take = '0;
+    sched_credit_take_two = '0;
     sched_credit_take_data = '0;
+    sched_credit_take[CLASS_CPL] = abt_lane != '0;
+    sched_credit_take_two[CLASS_CPL] = (abt_lane == 2'b11);
     for (int c = 0; c < N_CLASS; c++) begin
       if (first_go && first_class == tx_class_e'(c)) begin
         sched_credit_take[c] = 1'b1;
@@ -443,7 +485,7 @@ module edy_tx_sched
     first_hdr = first_cand.hdr;
     second_hdr = second_cand.hdr;
     ctl = '0;
-    ctl.has_data = abort_go || cont_go || first_go;
+    ctl.has_data = abort_go || cont_go || first_go || abt_lane[0];
     ctl.posted_ends = 2'(posted_cont_end) + 2'(posted_first_end) + 2'(posted_second_end)
                     + 2'(drop_go);
 
@@ -487,6 +529,25 @@ module edy_tx_sched
       ctl.carry_load = !first_place.ends;
     end
 
+    if (abt_lane[0]) begin
+      ctl.sop[0] = 1'b1;
+      ctl.lane0.used = 1'b1;
+      ctl.lane0.sop = 1'b1;
+      ctl.lane0.hdr_dw = {32'd0, abt_sched_hdr[0]};
+      ctl.eop[0] = 1'b1;
+      ctl.eop_dw[0] = 3'd2;
+    end
+
+    if (abt_lane[1]) begin
+      ctl.sop[1] = 1'b1;
+      ctl.seg1_lane1 = 1'b1;
+      ctl.lane1.used = 1'b1;
+      ctl.lane1.sop = 1'b1;
+      ctl.lane1.hdr_dw = {32'd0, abt_sched_hdr[1]};
+      ctl.eop[1] = 1'b1;
+      ctl.eop_dw[1] = 3'd2;
+    end
+
     if (second_go) begin
       ctl.sop[1] = 1'b1;
       ctl.seg1_lane1 = 1'b1;
@@ -509,7 +570,7 @@ module edy_tx_sched
   // Beat register
   logic beat_go;
 
-  assign beat_go = abort_go || cont_go || first_go || drop_go;
+  assign beat_go = abort_go || cont_go || first_go || drop_go || abt_lane[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -323,6 +323,9 @@ module edy_ntb
   logic        [           1:0]                rw_tx_row_valid    [N_SIDE];
   row_t        [           1:0]                rw_tx_row          [N_SIDE];
   logic        [           1:0]                tx_rw_row_pop      [N_SIDE];
+  logic        [           1:0]                rw_tx_abort_valid  [N_SIDE];
+  cpl_out_t    [           1:0]                rw_tx_abort        [N_SIDE];
+  logic                                        tx_rw_abort_ready  [N_SIDE];
   reg_req_t                                    regs_trk_req       [N_SIDE];
   logic        [REG_DATA_W-1:0]                trk_regs_rdata     [N_SIDE];
   logic        [          15:0]                regs_trk_timeout_us[N_SIDE];
@@ -450,6 +453,8 @@ module edy_ntb
         .rw_tx_cpl         (rw_tx_cpl[s]),
         .rw_tx_row_valid   (rw_tx_row_valid[s]),
         .rw_tx_row         (rw_tx_row[s]),
+        .rw_tx_abort_valid (rw_tx_abort_valid[s]),
+        .rw_tx_abort       (rw_tx_abort[s]),
         .lcq_tx_cpl_valid  (lcq_tx_cpl_valid[s]),
         .lcq_tx_cpl        (lcq_tx_cpl[s]),
         .lcq_tx_row        (lcq_tx_row[s]),
@@ -465,6 +470,7 @@ module edy_ntb
         .tx_trk_np_ready   (tx_trk_np_ready[s]),
         .tx_rw_cpl_ready   (tx_rw_cpl_ready[s]),
         .tx_rw_row_pop     (tx_rw_row_pop[s]),
+        .tx_rw_abort_ready (tx_rw_abort_ready[s]),
         .tx_lcq_cpl_ready  (tx_lcq_cpl_ready[s]),
         .tx_posted_sent    (tx_posted_sent[s]),
         .tx_err_idle       (tx_err_idle[s])
@@ -522,7 +528,10 @@ module edy_ntb
         .rw_tx_row_valid    (rw_tx_row_valid[s]),
         .rw_tx_row          (rw_tx_row[s]),
         .tx_rw_cpl_ready    (tx_rw_cpl_ready[s]),
-        .tx_rw_row_pop      (tx_rw_row_pop[s])
+        .tx_rw_row_pop      (tx_rw_row_pop[s]),
+        .rw_tx_abort_valid  (rw_tx_abort_valid[s]),
+        .rw_tx_abort        (rw_tx_abort[s]),
+        .tx_rw_abort_ready  (tx_rw_abort_ready[s])
     );
 
     // Completion errors of requests issued on side s are logged on side s

@@ -2,7 +2,7 @@
 
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 UNIT ?= tx_arb
-BUILD_DIR ?= $(REPO_ROOT)/build/tx/tx_arb/$(UNIT)
+BUILD_DIR ?= $(REPO_ROOT)/build/unit/tx_arb/$(UNIT)
 
 SIM ?= verilator
 TOPLEVEL_LANG = verilog

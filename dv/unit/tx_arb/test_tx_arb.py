@@ -388,3 +388,79 @@ async def test_link_down_completion(dut):
         env.add_completion(4 * index, payload(rng, 20), tag=index)
         env.add_posted(0x1000 * index, payload(rng, 16))
     await drain(env)
+
+
+@cocotb.test()
+async def test_abort_pairs(dut):
+    """A burst of aborts leaves two per beat, ahead of waiting writes and completions"""
+    env = await start(dut, seed=31)
+    rng = env.rng
+    for index in range(8):
+        env.add_completion(0x10, payload(rng, 24), tag=index)
+        addr, data, first_be, last_be = random_write(env, rng, max_dw=32)
+        env.add_posted(addr, data, first_be, last_be, tag=index)
+    for index in range(128):
+        env.add_abort(lower_addr=rng.randrange(0, 128), byte_count=rng.randrange(1, 4096),
+                      tag=index, req_id=0x0300 + (index & 7), status=rng.choice((1, 4)))
+    start_cycle = env.cycle
+    await drain(env)
+    span = env.abort_cycles[-1] - start_cycle
+    dut._log.info("128 aborts in %d cycles, %d beats with two", span, env.beats_two_aborts)
+    assert env.beats_two_aborts >= 62, f"only {env.beats_two_aborts} beats carried two aborts"
+    assert span <= 64 + 16, f"128 aborts took {span} cycles"
+
+
+@cocotb.test()
+async def test_abort_credits_and_mix(dut):
+    """Aborts among all other traffic, under backpressure and finite completion credit"""
+    env = await start(dut, seed=32, mps_code=1)
+    env.ready_prob = 0.7
+    rng = env.rng
+    for key in ("cplh", "cpld"):
+        env.inf[key] = False
+    env.limits.update(cplh=3, cpld=16)
+    for index in range(60):
+        if rng.random() < 0.5:
+            addr, data, first_be, last_be = random_write(env, rng, max_dw=80)
+            env.add_posted(addr, data, first_be, last_be, row_delay=rng.randint(0, 2), tag=index)
+        if rng.random() < 0.4:
+            env.add_request(0xD000 + 64 * index, tag=index)
+        if rng.random() < 0.4:
+            env.add_completion(4 * rng.randrange(0, 32), payload(rng, rng.randint(1, 20)), tag=index)
+        if rng.random() < 0.3:
+            env.add_completion(0x8, payload(rng, 1), source="lcq", tag=index)
+        for _ in range(rng.choice((0, 1, 2, 5))):
+            env.add_abort(lower_addr=rng.randrange(0, 128), byte_count=4, tag=index)
+        await env.step(rng.randint(0, 4))
+        env.grant("cplh", rng.randint(0, 2), 4)
+        env.grant("cpld", rng.randint(0, 8), 32)
+    while env.pending():
+        await env.step(rng.randint(1, 3))
+        env.grant("cplh", rng.randint(1, 2), 4)
+        env.grant("cpld", rng.randint(2, 8), 32)
+        assert env.cycle < 40000, "abort mix stalled"
+    await drain(env)
+
+
+@cocotb.test()
+async def test_abort_link_down(dut):
+    """Aborts toward a down side are dropped, and new ones leave once it is back"""
+    env = await start(dut, seed=33)
+    rng = env.rng
+    env.down = True
+    env.link_up = False
+    await env.step(2)
+    for index in range(20):
+        env.add_abort(tag=index)
+    await env.step(40)
+    assert not env.aborts, "aborts not taken while down"
+    assert not env.abort_cycles, "an abort left toward a down side"
+    env.expect["abt"].clear()
+    env.down = False
+    env.link_up = True
+    await env.step(4)
+    for index in range(20):
+        env.add_abort(tag=index, byte_count=rng.randrange(1, 4096))
+        env.add_completion(0x4, payload(rng, 3), tag=index)
+    await drain(env)
+    assert env.beats_two_aborts >= 8

@@ -23,6 +23,7 @@ MASK32 = 0xFFFF_FFFF
 
 RW_CPL_ID = 0x0B0B
 LCQ_CPL_ID = 0x0C0C
+ABT_CPL_ID = 0x0D0D
 
 
 def pack(pairs):
@@ -117,11 +118,12 @@ class Env:
         self.rw_headers = collections.deque()
         self.rw_rows = RowStream()
         self.lcq = collections.deque()
+        self.aborts = collections.deque()
         self.enqueued = 0
 
         # Expected wire traffic per ordered stream
         self.expect = {"P": collections.deque(), "NP": collections.deque(), "rw": collections.deque(),
-                       "lcq": collections.deque()}
+                       "lcq": collections.deque(), "abt": collections.deque()}
         self.posted_final_seq = {}
         self.dropped = set()
         self.posted_done = set()
@@ -130,6 +132,8 @@ class Env:
         self.open_tlp = None
         self.beats = 0
         self.beats_two_sop = 0
+        self.beats_two_aborts = 0
+        self.abort_cycles = []
         self.seen = []
         self.consumed = {"P": [0, 0], "NP": [0, 0], "CPL": [0, 0]}
         self.errors = []
@@ -137,7 +141,7 @@ class Env:
 
     def reset_all(self):
         """Reset of the whole block: every neighbour starts again as well"""
-        for queue in (self.oq_headers, self.atm, self.trk, self.rw_headers, self.lcq):
+        for queue in (self.oq_headers, self.atm, self.trk, self.rw_headers, self.lcq, self.aborts):
             queue.clear()
         self.oq_rows.clear()
         self.rw_rows.clear()
@@ -225,6 +229,14 @@ class Env:
         self.expect[source].append(WireTlp(cls="CPL", dwords=model.tlp_dwords(hdr, payload),
                                            stamp=None if no_stamp else stamp, source=source))
 
+    def add_abort(self, lower_addr=0, byte_count=4, status=4, tag=0, req_id=0x0300):
+        """A data-less completer abort on the rewriter's abort path"""
+        hdr = Header(fmt=0, typ=model.TYPE_CPL, length=0, addr=lower_addr & 0x7F, req_id=req_id, tag=tag,
+                     cpl_id=ABT_CPL_ID, cpl_status=status, byte_count=byte_count & 0xFFF)
+        self.aborts.append(Completion(hdr=hdr, stamp=0, no_stamp=True, payload=[], source="abt"))
+        self.expect["abt"].append(WireTlp(cls="CPL", dwords=model.tlp_dwords(hdr, []), stamp=None,
+                                          source="abt"))
+
     # Per-cycle drive and sample
     def credit_value(self):
         lim = self.limits
@@ -281,6 +293,11 @@ class Env:
         dut.rw_tx_row_valid.value = (1 << len(front)) - 1
         dut.rw_tx_row.value = sum(entry[0] << (ROW_W * index) for index, entry in enumerate(front))
 
+        offered = list(self.aborts)[:2]
+        dut.rw_tx_abort_valid.value = (1 << len(offered)) - 1
+        dut.rw_tx_abort.value = sum(pack([(pack_hdr(cpl.hdr), HDR_W), (cpl.stamp, SEQ_W), (1, 1)])
+                                    << ((HDR_W + SEQ_W + 1) * index) for index, cpl in enumerate(offered))
+
         local = self.lcq[0] if self.lcq else None
         dut.lcq_tx_cpl_valid.value = int(local is not None)
         if local:
@@ -294,6 +311,7 @@ class Env:
             quiet = (int(dut.tx_ctl_valid.value) == 0 and int(dut.tx_oq_post_ready.value) == 0
                      and int(dut.tx_trk_np_ready.value) == 0 and int(dut.tx_rw_cpl_ready.value) == 0
                      and int(dut.tx_lcq_cpl_ready.value) == 0 and int(dut.tx_atm_post_ready.value) == 0
+                     and int(dut.tx_rw_abort_ready.value) == 0
                      and int(dut.tx_oq_row_pop.value) == 0 and int(dut.tx_rw_row_pop.value) == 0)
             if not quiet:
                 self.errors.append(f"cycle {self.cycle}: a port moved during reset")
@@ -317,6 +335,9 @@ class Env:
         self.rw_rows.pop(bin(pops).count("1"), self.cycle)
         if self.lcq and int(dut.tx_lcq_cpl_ready.value):
             self.lcq.popleft()
+        if int(dut.tx_rw_abort_ready.value):
+            for _ in range(min(2, len(self.aborts))):
+                self.aborts.popleft()
 
         if int(dut.tx_ctl_valid.value) and self.ready_now:
             self.take_beat()
@@ -358,6 +379,12 @@ class Env:
                 self.open_tlp = None
             else:
                 self.open_tlp += words[base:base + 8]
+        aborts = [tlp for tlp, _ in finished if model.classify(tlp) == model.COMPLETION
+                  and tlp[1] >> 16 == ABT_CPL_ID]
+        if aborts:
+            self.abort_cycles.append(self.cycle)
+        if sop == 3 and len(aborts) == 2:
+            self.beats_two_aborts += 1
         # Stamps are checked against writes finished in earlier beats only
         done_before = set(self.posted_done)
         for tlp, null in finished:
@@ -372,7 +399,7 @@ class Env:
             queue = self.expect["NP"]
         else:
             cpl_id = dwords[1] >> 16
-            queue = self.expect["rw" if cpl_id == RW_CPL_ID else "lcq"]
+            queue = self.expect[{RW_CPL_ID: "rw", ABT_CPL_ID: "abt"}.get(cpl_id, "lcq")]
         if not queue:
             self.errors.append(f"cycle {self.cycle}: unexpected {cls} TLP {[hex(x) for x in dwords[:4]]}")
             return
