@@ -58,12 +58,12 @@ SYNTH_EFFORT ?= medium
 
 define synth_run
 	mkdir -p $(SYNTH_DIR)
-	SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' SYNTH_TOP=$(TOP) \
+	SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' SYNTH_TOP=$(SYNTH_TOP) \
 	  SYNTH_FILES=$(DESIGN_LIST) SYNTH_SDC=$(SDC) SYNTH_OUT=$(SYNTH_DIR) \
 	  SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
 	  $(GATESYN) tools/synth.tcl 2>&1 | tee $(SYNTH_DIR)/synth.log
 	grep -h '\[FLOW-040\]' $(SYNTH_DIR)/synth.log >> $(SYNTH_DIR)/summary.txt || true
-	{ grep -ohE '^\s*fakeram7_[0-9x]+' $(SYNTH_DIR)/$(TOP).v || true; } | sort | uniq -c \
+	{ grep -ohE '^\s*fakeram7_[0-9x]+' $(SYNTH_DIR)/$(SYNTH_TOP).v || true; } | sort | uniq -c \
 	  | awk '{ print "macro " $$2 ": " $$1 }' >> $(SYNTH_DIR)/summary.txt
 	cat $(SYNTH_DIR)/summary.txt
 endef
