@@ -21,7 +21,9 @@ LINT_LIST := $(LIST_DIR)/lint.f
 MODEL_LIST := $(LIST_DIR)/models.f
 
 ELAB_DIR := $(BUILD)/elab
-SYNTH_DIR := $(BUILD)/synth
+# Synthesis of the whole design, or of one unit with SYNTH_TOP=edy_xlate and so on
+SYNTH_TOP ?= $(TOP)
+SYNTH_DIR := $(BUILD)/synth/$(SYNTH_TOP)
 
 # RAM macros that the RAM wrapper can pick
 RAM_MACROS := $(basename $(notdir $(wildcard rtl/sim/fakeram7_*.sv)))
@@ -99,4 +101,4 @@ synth: filelists
 	$(synth_run)
 
 clean:
-	rm -rf $(LIST_DIR) $(BUILD)/lint $(ELAB_DIR) $(BUILD)/test $(BUILD)/mutants $(SYNTH_DIR)
+	rm -rf $(LIST_DIR) $(BUILD)/lint $(ELAB_DIR) $(BUILD)/test $(BUILD)/mutants $(BUILD)/synth
