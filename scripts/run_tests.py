@@ -39,6 +39,10 @@ def find_targets(root):
     command = ["make", "-C", "dv", "sim-test", "TESTS=test_smoke", f"BUILD_DIR={simulator_dir}"]
     targets.append(("top-simulator", command, dv_makefile.exists() and "sim-test:" in dv_makefile.read_text()))
 
+    # Smoke test at both ends of every parameter range
+    targets.append(("top-ends", ["make", "-C", "dv", "params-ends"],
+                    dv_makefile.exists() and "params-ends:" in dv_makefile.read_text()))
+
     for makefile in sorted((root / "dv" / "unit").glob("*/Makefile")):
         targets.append((f"unit/{makefile.parent.name}", ["make", "-C", str(makefile.parent)], True))
     if list((root / "dv" / "model").glob("test_*.py")):
