@@ -181,6 +181,8 @@ the writes that had left before it, and every TLP against the credits.
      - late rows, controller ``ready`` at 60%
    * - ``test_two_per_beat``
      - short requests and completions sharing beats
+   * - ``test_hand_over_same_beat``
+     - back-to-back writes, pieces included, at several sizes and offsets: the next write starts in segment 1 of the beat where the open one ends in segment 0 without reading a row
    * - ``test_throughput_512``
      - 100 back-to-back 512-byte writes at offsets 0, 4, 12, 60 and 252, with 3DW and 4DW headers
    * - ``test_mps_split_128``, ``test_mps_split_256``

@@ -464,3 +464,93 @@ async def test_abort_link_down(dut):
         env.add_completion(0x4, payload(rng, 3), tag=index)
     await drain(env)
     assert env.beats_two_aborts >= 8
+
+
+def stream_end(start, header_dw, payload_dw, row_dw):
+    """Last stream dword of a TLP and whether its last beat still reads a row"""
+    end = start + header_dw + payload_dw - 1
+    last_row = (row_dw + payload_dw - 1) // 16
+    row_beat = (start + header_dw + max(0, 16 * last_row - row_dw)) // 16
+    return end, row_beat == end // 16
+
+
+def hand_over_writes(rng, mps_code, count):
+    """Back-to-back crossing writes with their expected start dwords in the TX stream"""
+    mps_dw = model.mps_bytes(mps_code) // 4
+    writes = []
+    starts = []
+    counts = {"hand_over": 0, "two_beat": 0, "open_piece": 0}
+    position = 0
+    while len(writes) < count:
+        high = rng.random() < 0.4
+        size = rng.randint(1, 40) if rng.random() < 0.7 else rng.randint(1, 3 * mps_dw)
+        addr = ((0x1_0000_0000 if high else 0) + 4096 * rng.randrange(1, 1 << 12)
+                + 64 * rng.randrange(0, 8) + 4 * rng.randrange(0, 16))
+        header_dw = 4 if high else 3
+        pieces = model.split_write(model.Header(addr=addr), [0] * size, mps_dw * 4)
+
+        # A split write starts in segment 0 only, because its first piece waits
+        # until the whole write shows at the queue front
+        if len(pieces) > 1 and position % 16:
+            continue
+
+        # Skip TLPs that end in segment 0 of their own first beat or of a beat
+        # that reads a row, where segment 1 may stay empty for other reasons
+        trial = position
+        layout = []
+        usable = True
+        for index, (piece, data) in enumerate(pieces):
+            row_dw = (piece.addr % 64) // 4
+            end, row_in_last = stream_end(trial, header_dw, len(data), row_dw)
+            ends_seg0 = end % 16 < 8
+            one_beat = end // 16 == trial // 16
+            if ends_seg0 and (row_in_last or (one_beat and trial % 16 == 0)):
+                usable = False
+                break
+            layout.append((trial, end, ends_seg0, index == len(pieces) - 1))
+            trial = end // 16 * 16 + 8 if ends_seg0 else (end // 16 + 1) * 16
+        if not usable or (not layout[-1][2] and rng.random() < 0.7):
+            continue
+
+        for start, end, ends_seg0, final in layout:
+            starts.append(start)
+            if ends_seg0:
+                counts["hand_over"] += 1
+                if start % 16 == 0 and end // 16 == start // 16 + 1:
+                    counts["two_beat"] += 1
+                if not final:
+                    counts["open_piece"] += 1
+        writes.append((addr, size))
+        position = trial
+    return writes, starts, counts
+
+
+@cocotb.test()
+async def test_hand_over_same_beat(dut):
+    """A write ending in segment 0 of a beat that reads no new row lets the next one start in segment 1"""
+    env = await start(dut, seed=27)
+    rng = env.rng
+    for mps_code in (2, 0):
+        env.mps_code = mps_code
+        await env.step(4)
+        writes, expected, counts = hand_over_writes(rng, mps_code, 80)
+        dut._log.info(f"max payload code {mps_code}: {len(expected)} TLPs, {counts}")
+        assert counts["hand_over"] >= 40, f"only {counts['hand_over']} hand-overs in the stimulus"
+        assert counts["two_beat"] >= 5, f"too few two-beat writes: {counts}"
+        if mps_code == 0:
+            assert counts["open_piece"] >= 5, f"only {counts['open_piece']} pieces hand over"
+
+        first = len(env.starts)
+        for index, (addr, size) in enumerate(writes):
+            env.add_posted(addr, payload(rng, size), tag=index & 0xFF)
+        await drain(env)
+
+        seen = env.starts[first:]
+        assert len(seen) == len(expected), f"{len(seen)} TLPs started, expected {len(expected)}"
+        beat0, _, cycle0 = seen[0]
+        for index, ((beat, seg, cycle), want) in enumerate(zip(seen, expected)):
+            got = 16 * (beat - beat0) + 8 * seg
+            assert got == want, (f"max payload code {mps_code}, TLP {index}: starts at beat {got // 16} "
+                                 f"segment {got % 16 // 8}, expected beat {want // 16} "
+                                 f"segment {want % 16 // 8}")
+            assert cycle - cycle0 == beat - beat0, f"TLP {index}: idle cycle before its start"

@@ -134,6 +134,7 @@ class Env:
         self.beats_two_sop = 0
         self.beats_two_aborts = 0
         self.abort_cycles = []
+        self.starts = []
         self.seen = []
         self.consumed = {"P": [0, 0], "NP": [0, 0], "CPL": [0, 0]}
         self.errors = []
@@ -369,6 +370,7 @@ class Env:
                 if self.open_tlp is not None:
                     self.errors.append(f"cycle {self.cycle}: sop in segment {seg} inside an open TLP")
                 self.open_tlp = []
+                self.starts.append((self.beats - 1, seg, self.cycle))
             if self.open_tlp is None:
                 if (eop >> seg) & 1:
                     self.errors.append(f"cycle {self.cycle}: eop in segment {seg} without a TLP")
