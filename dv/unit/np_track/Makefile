@@ -11,7 +11,8 @@ TESTS_common := test_reads_basic test_full_table_far_down test_staging_worst_ord
   test_one_tag_per_512_byte_read test_slot_held_while_rows_wait
 TESTS_tags256 := $(TESTS_common) test_reads_every_size test_small_alignments \
   test_unexpected_and_bad_completions test_status_and_poison test_timeout_short \
-  test_tag_quarantine test_requester_down_orphans test_inflight_counts test_far_down_mixed_paths
+  test_tag_quarantine test_requester_down_orphans test_requester_down_input_buffer \
+  test_inflight_counts test_far_down_mixed_paths
 TESTS_tags32 := $(TESTS_common)
 TESTS_timeout64 := test_timeout_64ms
 TESTS_tags512 := $(TESTS_common) test_flush_512_tags_in_400_cycles test_far_down_mixed_paths

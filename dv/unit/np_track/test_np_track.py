@@ -408,6 +408,53 @@ async def test_requester_down_orphans(dut):
     bench.finish()
 
 
+@np_test
+async def test_requester_down_input_buffer(dut):
+    """The requester drops while reads wait in the input buffer behind a stalled egress: every
+    read it had queued or outstanding is answered by the far side but never reaches it, and reads
+    sent after the link returns complete normally."""
+    bench = Bench(dut, seed=67, n_tag=N_TAG)
+    await bench.reset()
+    bench.np_ready_prob = 0.0
+
+    # Two pieces in the egress queue, one read in the splitter, two in the input buffer and
+    # one waiting in the crossing queue
+    orphans = [bench.add_read(0x7500_0000 + index * 4096, len_dw, win=3, expect_nothing=True)
+               for index, len_dw in enumerate((16, 8, 200, 16, 300, 4))]
+    await bench.run(40)
+    assert [ident for _, ident in bench.accepted] == orphans[:5], f"accepted {bench.accepted}"
+    assert not bench.piece_log, "pieces left with the egress stalled"
+    assert bench.current is not None and bench.current["id"] == orphans[5]
+    assert int(dut.trk_oq_np_ready.value) == 0, "input buffer not full"
+
+    # Requester down for a few cycles with the buffer still full
+    bench.req_down = 1
+    for _ in range(4):
+        await bench.step()
+        assert int(dut.trk_oq_np_ready.value) == 0, "input buffer drained while the requester was down"
+    bench.req_down = 0
+    await bench.run(10)
+
+    # Egress back, then fresh reads of the same window
+    bench.np_ready_prob = 1.0
+    fresh = [bench.add_read(0x7600_0000 + index * 4096, len_dw, win=3)
+             for index, len_dw in enumerate((16, 200, 1, 64))]
+    assert await bench.run_until(bench.all_done, 3000), "reads after the link returned did not finish"
+    assert await bench.run_until(lambda: all(piece["finished"] for piece in bench.piece_log), 500), \
+        "far completions of the old reads not delivered"
+    await bench.run(100)
+
+    issued = {piece["ident"] for piece in bench.piece_log}
+    assert set(orphans) <= issued, f"old reads {sorted(set(orphans) - issued)} never reached the far side"
+    answered = {ident for _, ident, _ in bench.cpl_log}
+    assert answered == set(fresh), f"completions toward the requester for {sorted(answered)}"
+    assert bench.aborts_taken == 0, f"{bench.aborts_taken} aborts toward the requester"
+    count = await bench.read_register(REG_WIN_BASE + 3 * REG_WIN_STRIDE + WIN_OFS_INFLIGHT)
+    assert count == 0, f"in-flight count of window 3 is {count}"
+    bench.finish()
+    assert not bench.events, f"unexpected error events {bench.events[:4]}"
+
+
 async def full_table_far_down(dut, bound):
     """Fill the tag table toward a side that goes down; return the cycles to the last abort."""
     bench = Bench(dut, seed=47, n_tag=N_TAG)
