@@ -96,8 +96,11 @@ any placement or repair.
 | clock, egress | 533 MHz | -273 ps (missed) | `make synth SYNTH_TOP=edy_tx_arb` |
 | clock, tracker and rewriter | 533 MHz | -388 ps (missed) | `make synth SYNTH_TOP=edy_np_path` |
 
-The protocol model passes all 23 of its runs (`make model`, about five
-minutes). Place and route, equivalence of a routed netlist, line and branch
+`make mutants` runs the 30 rows of `dv/mutants/table.tsv`: 28 are killed by
+their tests, m04 is proved equivalent by eqy, and m34 is waived because the
+reset value it drops is never read. The protocol model passes all 23 of its
+runs (`make model`, about five minutes). `make test` passes 174 tests with
+one known failure, and `make lint` and `make elab` are clean. Place and route, equivalence of a routed netlist, line and branch
 coverage of the whole suite and the formal proofs have not been run on this
 design.
 
