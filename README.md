@@ -99,8 +99,8 @@ any placement or repair.
 `make mutants` runs the 30 rows of `dv/mutants/table.tsv`: 28 are killed by
 their tests, m04 is proved equivalent by eqy, and m34 is waived because the
 reset value it drops is never read. The protocol model passes all 23 of its
-runs (`make model`, about five minutes). `make test` passes 174 tests with
-one known failure, and `make lint` and `make elab` are clean. Place and route, equivalence of a routed netlist, line and branch
+runs (`make model`, about five minutes). `make test` passes every test except
+the one known failure, and `make lint` and `make elab` are clean. Place and route, equivalence of a routed netlist, line and branch
 coverage of the whole suite and the formal proofs have not been run on this
 design.
 
