@@ -5,7 +5,7 @@ SIM ?= verilator
 TOPLEVEL_LANG := verilog
 COCOTB_TOPLEVEL := edy_np_path
 COCOTB_TEST_MODULES := test_np_track
-export PYTHONPATH := $(REPO)/dv/unit/np_track:$(PYTHONPATH)
+export PYTHONPATH := $(REPO)/dv/unit/np_track:$(REPO)/dv/unit/xlate:$(PYTHONPATH)
 export NP_TAGS NP_TESTS QUAR_LOG2
 
 VERILOG_SOURCES := $(addprefix $(REPO)/,rtl/common/edy_ram_pkg.sv rtl/common/edy_ram_macro.sv \
