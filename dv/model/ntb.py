@@ -173,6 +173,7 @@ class NtbModel:
         self.log = log
         self.errors: list[str] = []
         self.on_first_error = None
+        self.on_logged_error = None
         self.now = 0
         self.sync = SyncMemory(self.params.sync_kib * 1024, self.fail, sync_posted_passes)
         self.doorbells = Doorbells(self.fail)
@@ -296,6 +297,8 @@ class NtbModel:
         if not was_valid and (not header_sure or typ in self.err_unsure[side]):
             self.first_unsure[side] = True
         self.seen[("error", SIDE_NAMES[side], typ.name)] += 1
+        if self.on_logged_error is not None:
+            self.on_logged_error(side, typ)
 
     def _error_vector(self, side: int, typ: Err, level: int, sure: bool):
         """The error request rises when the first unmasked status bit is set."""

@@ -60,6 +60,7 @@ class ModelScoreboard(uvm_component):
         self.msix_items = []
         self.tick_every = 16
         self.truncated_cycle = {side: None for side in SIDES}
+        self.errors_logged = 0
 
     def build_phase(self):
         self.taps = {}
@@ -77,6 +78,7 @@ class ModelScoreboard(uvm_component):
             ctl.msix_ap.connect(self.taps[(side, "msix")].analysis_export)
         self.env.engine.add(self.on_cycle)
         self.model.on_first_error = self.dump_recent
+        self.model.on_logged_error = self.on_logged_error
 
     def dump_recent(self, message, count=8):
         """Log the last TLPs of every stream, to read the first mismatch in context."""
@@ -113,10 +115,17 @@ class ModelScoreboard(uvm_component):
             return
         self.sync_cfg()
         cycle = item.end_cycle if item.end_cycle is not None else self.env.cycle
+        logged = self.errors_logged
         verdict = self.model.rx(item.side, item.words, bar=item.bar, err=item.err, truncated=item.truncated,
                                 cycle=cycle)
         item.verdict = verdict
         cover.sample_verdict(verdict, item)
+        if self.errors_logged == logged:
+            cover.sample_error("none", verdict.side)
+
+    def on_logged_error(self, side, error):
+        self.errors_logged += 1
+        cover.sample_error(error.name, side)
 
     def on_tx(self, item):
         self.tx_items[item.side].append(item)

@@ -27,13 +27,18 @@ verdict_cover = coverage_section(
     CoverPoint("plan.rx.kind", xf=lambda verdict, item: verdict.tlp.kind.name, bins=KINDS),
     CoverPoint("plan.rx.dest", xf=lambda verdict, item: verdict.dest.name, bins=DESTS),
     CoverCross("plan.rx.kind_x_dest", items=["plan.rx.kind", "plan.rx.dest"]),
-    CoverPoint("plan.rx.error",
-               xf=lambda verdict, item: verdict.error.name if verdict.error is not None else "none", bins=ERRORS),
     CoverPoint("plan.rx.size", xf=lambda verdict, item: size_bin(verdict.tlp), bins=SIZES),
     CoverPoint("plan.rx.row_offset", xf=lambda verdict, item: verdict.tlp.addr >> 2 & 15, bins=list(range(16))),
     CoverPoint("plan.rx.segments", xf=lambda verdict, item: pair_bin(item), bins=["single", "pair"]),
     CoverPoint("plan.rx.side", xf=lambda verdict, item: verdict.side, bins=[0, 1]),
-    CoverCross("plan.rx.error_x_side", items=["plan.rx.error", "plan.rx.side"]),
+)
+
+# Errors are sampled as the model logs them, because completion errors are
+# found after classification and timeouts belong to no received TLP
+error_cover = coverage_section(
+    CoverPoint("plan.rx.error", xf=lambda error, side: error, bins=ERRORS),
+    CoverPoint("plan.rx.error_side", xf=lambda error, side: side, bins=[0, 1]),
+    CoverCross("plan.rx.error_x_side", items=["plan.rx.error", "plan.rx.error_side"]),
 )
 
 starve_cover = coverage_section(
@@ -52,6 +57,11 @@ def _sample(verdict, item):
 
 def sample_verdict(verdict, item):
     _sample(verdict, item)
+
+
+@error_cover
+def sample_error(error, side):
+    pass
 
 
 @starve_cover
