@@ -14,6 +14,7 @@ from model import NtbModel, Params, SideCfg, Tlp, mem_read, mem_write, win_reg
 from model.regs import WIN_OFS_BASE_HI, WIN_OFS_BASE_LO, WIN_OFS_CTRL, WIN_OFS_XLAT_HI, WIN_OFS_XLAT_LO
 from model.ntb import BAR_REGS, BAR_SYNC, BAR_WINDOWS
 import cover
+import cover_local
 
 SIDES = ("a", "b")
 FAR = {"a": "b", "b": "a"}
@@ -165,6 +166,10 @@ class NtbTest(EdyBaseTest):
                               SideCfg(), SideCfg(), lookup_built=self.lookup_built,
                               log=logging.getLogger("cocotb.model"))
         self.scoreboard = ModelScoreboard("scoreboard", self, self.env, self.model)
+        self.local_cover = cover_local.LocalCover(self)
+
+    def connect_phase(self):
+        self.local_cover.connect()
 
     async def body(self):
         self.rng = random.Random(self.env.seed * 1009 + sum(map(ord, type(self).__name__)))

@@ -2,10 +2,11 @@
 
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_section
 
+from env.coverage import CoverageCollector
+from env.env import SIDES
 from model import Kind, Tlp
 from model.regs import N_SPAD, REG_DB_MASK, REG_DB_RING, REG_DB_STATUS, REG_SPAD_IN, REG_SPAD_OUT
 from model.tlp import atomic_operand_bytes
-from bench import SIDES, _Tap
 
 SYNC_OPS = ["MWR", "MRD", "FETCHADD4", "FETCHADD8", "SWAP4", "SWAP8", "CAS4", "CAS8", "CAS16"]
 DOORBELL_REGS = ["ring", "mask", "status", "spad_out", "spad_in"]
@@ -95,8 +96,8 @@ class LocalCover:
 
     def __init__(self, test):
         self.test = test
-        self.taps = {side: (_Tap(f"cover_local_rx_{side}", test, on_rx),
-                            _Tap(f"cover_local_msix_{side}", test, sample_msix)) for side in SIDES}
+        self.taps = {side: (CoverageCollector(f"cover_local_rx_{side}", test, on_rx),
+                            CoverageCollector(f"cover_local_msix_{side}", test, sample_msix)) for side in SIDES}
 
     def connect(self):
         for side, (rx, msix) in self.taps.items():

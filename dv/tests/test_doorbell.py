@@ -6,7 +6,6 @@ from env.controller import Policy
 from model import mem_read, mem_write, message
 from model.regs import (REG_CPL_TIMEOUT, REG_DB_MASK, REG_DB_RING, REG_DB_STATUS, REG_ERR_MASK, REG_ERR_STATUS, REG_SPAD_IN,
                         REG_SPAD_OUT, REG_STATUS, Err)
-from cover_local import LocalCover
 from bench import FAR, SIDES, case, random_bytes
 from test_posted import PostedBase
 from test_sync_mem import RAW_ID, Collector
@@ -17,14 +16,6 @@ BOOT_MAGIC = {"a": 0xB007_A000, "b": 0xB007_B000}
 
 
 class DoorbellBase(PostedBase):
-
-    def build_scoreboard(self):
-        super().build_scoreboard()
-        self.local_cover = LocalCover(self)
-
-    def connect_phase(self):
-        self.local_cover.connect()
-
     async def begin(self):
         self.collect = {side: Collector(self, side) for side in SIDES}
         self.next_tag = {side: 0 for side in SIDES}

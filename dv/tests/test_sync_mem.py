@@ -6,7 +6,6 @@ from env.controller import Policy
 from model import Kind, Tlp, atomic, mem_read, mem_write
 from model.regs import REG_CAPS, REG_ERR_COUNT, REG_ERR_MASK, REG_ERR_STATUS, REG_STATUS
 from model.tlp import CPL_SC, CPL_UR
-from cover_local import LocalCover
 from bench import SIDES, NtbTest, case, random_bytes
 
 # Raw requests carry their own requester ID, so their completions never reach the root complex
@@ -70,14 +69,6 @@ class Collector:
 
 
 class SyncBase(NtbTest):
-
-    def build_scoreboard(self):
-        super().build_scoreboard()
-        self.local_cover = LocalCover(self)
-
-    def connect_phase(self):
-        self.local_cover.connect()
-
     async def prepare(self):
         """Error requests are masked so that these tests do not depend on the doorbell unit."""
         for side in SIDES:
