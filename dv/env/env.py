@@ -225,6 +225,8 @@ class EdyBaseTest(uvm_test):
             raise AssertionError(f"{len(errors)} controller checks failed, first: {errors[0]}")
 
     def report_phase(self):
+        # The database holds every test of the module so far, so one file per
+        # module is rewritten after each test and the last write has it all
         build = Path(os.environ.get("EDY_RESULTS_DIR", "."))
-        coverage.report(logging.getLogger("cocotb.coverage").info,
-                        build / f"coverage_{type(self).__name__}.yml")
+        module = os.environ.get("COCOTB_TEST_MODULES", "tests").replace(",", "_")
+        coverage.report(logging.getLogger("cocotb.coverage").info, build / f"coverage_{module}.yml")

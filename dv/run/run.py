@@ -160,11 +160,13 @@ def verilator_test(args, params, modules):
     failed = 0
     for module in modules:
         results = args.build_dir / f"results_{module}.xml"
-        if results.exists():
-            results.unlink()
+        line_data = args.build_dir / f"coverage_{module}.dat"
+        # A module that stops early must not leave the data of an older run
+        for path in (results, line_data, args.build_dir / f"coverage_{module}.yml"):
+            path.unlink(missing_ok=True)
         plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
         if args.coverage:
-            plusargs.append(f"+verilator+coverage+file+{args.build_dir}/coverage_{module}.dat")
+            plusargs.append(f"+verilator+coverage+file+{line_data}")
         try:
             runner.test(
                 test_module=module,
