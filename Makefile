@@ -39,7 +39,7 @@ PARAMS_max := N_WIN=8 N_LUT=256 N_TAG=512 N_LOCK=64 SYNC_KIB=256
 VERILATOR_LINT := $(addprefix lint-verilator-,$(BUILDS))
 SLANG_LINT := $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: all lint test elab mutants model synth clean filelists lint-list check-tools format-check
+.PHONY: all lint test elab mutants coverage model synth clean filelists lint-list check-tools format-check
 .PHONY: $(VERILATOR_LINT) $(SLANG_LINT)
 
 all: lint test elab
@@ -87,6 +87,10 @@ test:
 # Elaboration by synthesis lint, default parameters
 elab: filelists
 	$(elab_run)
+
+# Line, branch and cover-point coverage of the top-level suite
+coverage:
+	$(MAKE) -C dv coverage $(if $(COVERAGE_JOBS),JOBS=$(COVERAGE_JOBS) SIM_JOBS=$(COVERAGE_JOBS))
 
 # Mutants
 mutants:

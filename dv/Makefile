@@ -59,11 +59,11 @@ smoke: build
 targets: build
 	$(RUN) test test_targets
 
-# Line and branch coverage in $(MODEL_DIR)/coverage.info
+# Line, branch and cover-point coverage of the same modules. A failing test is
+# left to the test target, and the check takes whatever data each module wrote.
 coverage:
-	$(MAKE) test COVERAGE=1
-	verilator_coverage --write-info $(BUILD_DIR)/$(PARAM_TAG)_cov/coverage.info \
-	  $(BUILD_DIR)/$(PARAM_TAG)_cov/coverage_*.dat
+	$(MAKE) test COVERAGE=1 || echo "coverage: a test failed, checking the data that was written"
+	$(PYTHON) $(ROOT)/dv/run/check_coverage.py --build-dir $(BUILD_DIR)/$(PARAM_TAG)_cov $(TESTS)
 
 # The same modules on the simulator that the make include names
 sim-test:
