@@ -8,8 +8,9 @@ the model finds a TLP that it did not predict, or a prediction that never came
 true, besides the test's own checks of host memory, completion data and
 registers. Seeds are fixed by the runner. Cover points named ``plan.*`` are
 sampled from the model's verdict on each received TLP (``dv/tests/cover.py``),
-and ``top.*`` from the environment. The testbench itself is described in the
-Top-level testbench document.
+except ``plan.rx.error`` and its cross, which take every error that the model
+logs, and ``top.*`` from the environment. The testbench itself is described in
+the Top-level testbench document.
 
 The hardest units also have testbenches of their own, and the reference model
 has its own checks (``python -m pytest dv/model``), which need no simulator.
@@ -287,6 +288,53 @@ Top-level tests
    * - Containment with every tag in use, a full lock table and a full side queue, 400 cycles
      - ``test_atomic_containment_full_tables``
      -
+
+Cover point goals
+=================
+
+Every bin of every cover point named in this plan must be hit at least once
+over the top-level run of the default build (``make coverage``), except the
+bins in the table below. Most of them cannot occur, because the model's
+classification sends each kind of TLP to a few destinations only. For example
+a posted write is never answered, so ``('MWR', 'REJECT')`` stays empty. A
+point that lists no bins here needs all of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins without a goal
+     - Reason
+   * - ``plan.rx.kind_x_dest``
+     - ``('MWR', 'CPL')``, ``('MWR', 'REJECT')``
+     - a posted write is never answered
+   * - ``plan.rx.kind_x_dest``
+     - ``('MRD', 'CPL')``
+     - a request is never taken as a completion
+   * - ``plan.rx.kind_x_dest``
+     - ``('FETCHADD', 'CPL')``, ``('FETCHADD', 'REG')``, ``('SWAP', 'CPL')``, ``('SWAP', 'REG')``, ``('CAS', 'CPL')``, ``('CAS', 'REG')``
+     - an AtomicOp to BAR0 is rejected
+   * - ``plan.rx.kind_x_dest``
+     - ``('CPL', 'CROSS')``, ``('CPL', 'REG')``, ``('CPL', 'SYNC')``, ``('CPL', 'REJECT')``, ``('CPLD', 'CROSS')``, ``('CPLD', 'REG')``, ``('CPLD', 'SYNC')``, ``('CPLD', 'REJECT')``
+     - a completion goes to the request path or is dropped
+   * - ``plan.rx.kind_x_dest``
+     - ``('MSG', 'CROSS')``, ``('MSG', 'REG')``, ``('MSG', 'SYNC')``, ``('MSG', 'CPL')``, ``('MSG', 'REJECT')``
+     - a message is always dropped
+   * - ``plan.rx.kind_x_dest``
+     - ``('UNSUP_P', 'CROSS')``, ``('UNSUP_P', 'REG')``, ``('UNSUP_P', 'SYNC')``, ``('UNSUP_P', 'CPL')``, ``('UNSUP_P', 'REJECT')``, ``('UNSUP_P', 'DROP')``
+     - the model takes every posted type other than a memory write as a message or as malformed, so no TLP is of this kind
+   * - ``plan.rx.kind_x_dest``
+     - ``('UNSUP_NP', 'CROSS')``, ``('UNSUP_NP', 'REG')``, ``('UNSUP_NP', 'SYNC')``, ``('UNSUP_NP', 'CPL')``
+     - an unsupported non-posted request is rejected or dropped
+   * - ``plan.rx.kind_x_dest``
+     - ``('BAD', 'CROSS')``, ``('BAD', 'REG')``, ``('BAD', 'SYNC')``, ``('BAD', 'CPL')``, ``('BAD', 'REJECT')``
+     - a TLP of no legal format is malformed and dropped
+   * - ``plan.atomic.kind_size_x_mode``
+     - ``('FETCHADD32', 'unsent')``, ``('FETCHADD64', 'unsent')``, ``('SWAP32', 'unsent')``, ``('SWAP64', 'unsent')``, ``('CAS32', 'unsent')``, ``('CAS64', 'unsent')``, ``('CAS128', 'unsent')``
+     - an atomic stays unsent only when it times out or its link drops before it leaves, whatever its operation, and ``plan.atomic.mode_x_outcome`` covers that
+   * - ``plan.atomic.mode_x_outcome``
+     - ``('unsent', 'success')``, ``('unsent', 'poisoned')``, ``('unsent', 'completion status')``, ``('unsent', 'bad completion')``
+     - these outcomes come from the far host's completion, so the atomic was sent
 
 Measurements
 ============
