@@ -281,5 +281,70 @@ the parameter set.
 ``make -C dv targets`` runs the throughput, latency and rate measurements,
 ``make -C dv params-ends`` runs the tests of ``ENDS_TESTS`` at both ends of
 every parameter range, ``make -C dv sim-test`` runs modules on the simulator
-named in ``tools/``, and ``make -C dv coverage`` writes Verilator line and
-branch coverage.
+named in ``tools/``, and ``make coverage`` measures and checks coverage as
+described below.
+
+Coverage
+========
+
+``make coverage`` builds the default top level a second time, with
+Verilator's line coverage, in ``build/dv/default_cov``. It runs the same test
+modules on it as the top-level run of ``make test`` and then checks the data
+with ``dv/run/check_coverage.py``. A failing test does not stop the check,
+because the test step reports it, and the check then takes whatever data the
+modules wrote.
+
+Line and branch coverage
+------------------------
+
+Each module writes ``coverage_<module>.dat``. The check merges these files with
+``verilator_coverage --write-info`` into one lcov file, ``coverage.info``, and
+counts its records. A ``DA`` record is a line and a ``BRDA`` record is a
+branch. verilator_coverage writes one ``BRDA`` for each coverage point of a
+line that holds more than one, so the two arms of an ``if``, the items of a
+``case`` and two blocks that start on one line are all branches. A line or
+branch is hit from one hit on.
+
+Only files under ``rtl/`` count. The RAM macro models in ``rtl/sim`` and the
+bound checkers in ``rtl/bind`` are left out because they are not design.
+Lines and branches must each reach 90%, and nothing is excluded. Most of the
+unhit lines are the constant functions of ``edy_ram_pkg``, which run only at
+elaboration. ``coverage_unhit.txt`` lists every unhit line and branch by file
+and line number.
+
+Cover points
+------------
+
+After each test, the module's cocotb-coverage database is written to
+``coverage_<module>.yml``. The database keeps every test of the module run so
+far, so the file holds the whole module once its last test has ended. The
+check adds the files of all modules together with cocotb-coverage's
+``merge_coverage`` into ``coverage.yml``. Every cover point that the test plan
+names must be in it, and every bin must be hit at least once unless the Cover
+point goals section of the test plan leaves that bin without a goal.
+
+A cover point that misses its goal can be listed in ``dv/known_failures.txt``
+as ``cover/<name>``, with a reason that quotes each unhit bin as the check
+prints it, for example ``('SWAP', 'REJECT')``. Those bins are then reported
+without failing the check. A bin that the reason does not quote still fails.
+
+The check fails in any of these cases:
+
+- a module left no ``.dat`` or ``.yml`` file;
+- a line of ``coverage.info`` cannot be parsed, or a record's ``LF``, ``LH``,
+  ``BRF`` or ``BRH`` total disagrees with its own entries;
+- lines or branches are under their goal;
+- a cover point named in the test plan is missing from the run;
+- a bin with a goal is unhit and not a known failure.
+
+Coverage in CI
+--------------
+
+CI runs the top-level suite twice, once in ``make test`` and once in
+``make coverage``, instead of taking the coverage from the test run. The two
+steps then run side by side on their own builds and neither waits for the
+other. The test step keeps a model without coverage counters, and
+``make coverage`` works alone on a clean tree. The cost is the second
+Verilator build and the second run, on the three cores that CI gives the step
+(``COVERAGE_JOBS``). The longest test module, ``test_targets``, sets the
+length of the run, so more cores would shorten it little.
