@@ -95,17 +95,18 @@ failure message.
 | `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the active rows of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
 | `make formal` | the SymbiYosys proofs of the lock stage, the egress and translation at small sizes (`doc/units/formal.rst`) |
+| `make coverage` | the top-level suite again with line and branch coverage, checked against 90% of the RTL's lines and branches and the cover point goals of the test plan |
 | `make -C dv targets` | the throughput, latency and rate measurements |
 | `make -C dv params-ends` | the tests of `ENDS_TESTS` in `dv/Makefile` at both ends of every parameter range |
 | `make model` | the Murphi models of the ordering protocol (outside CI) |
 | `make synth` | synthesis of the default build at 533 MHz on ASAP7 (outside CI) |
 
 `.ci/run` installs what the flow needs and runs `make lint`, `make test`,
-`make elab`, `make mutants` and `make formal` side by side, each with a share
-of the cores, and prints the log of each step once all have ended. Inside
-`make test` the targets run side by side too, the top-level modules are
-simulated four at a time, and the two parameter ends are built at the same
-time. The run therefore takes about as long as `make test`, its longest step.
+`make elab`, `make mutants`, `make formal` and `make coverage` side by side,
+each with a share of the cores, and prints the log of each step once all have
+ended. Inside `make test` the targets run side by side too, the top-level
+modules are simulated four at a time, and the two parameter ends are built at
+the same time. The run therefore takes about as long as its longest step.
 
 The steps of the last `.ci/run`, in a fresh clone with an empty HOME on an
 8-core machine, took the times below, so the whole run ends in about eight
@@ -118,6 +119,13 @@ minutes after the Python packages are installed.
 | `make elab` | 5 s |
 | `make mutants` | 292 s |
 | `make formal` | 278 s |
+
+`make coverage` joined CI after that run and has not yet run inside
+`.ci/run`. From a clean build folder, with the three cores that CI gives it
+(`COVERAGE_JOBS=3`), it took 1,155 s on an 8-core machine that other jobs
+kept busy. Of that, 407 s went to the Verilator build and most of the rest to
+`test_targets`, the longest test module. It is probably the longest step now,
+but the whole CI run has not been timed with it.
 
 The testbench is cocotb 2.1 with pyuvm and cocotb-coverage. Two cocotbext-pcie
 root complexes enumerate the bridge and hold host memory, and a Python
@@ -141,6 +149,9 @@ refused.
 | link-down containment, full tag table | within 400 cycles | 96 cycles at 32 tags, 208 at 256, 336 at 512 (64 queued reads and a posted backlog); 181 cycles with every tag, lock entry and side-queue slot in use | `make test` (`test_link_down_full_tags` at the default and both ends, `test_atomic_containment_full_tables`) |
 | 64-byte reads through a window, 10,000 cycles | not specified | 0.666 completions per cycle, the TX line rate of 64-byte completions | `make -C dv targets` |
 | one-dword register reads back to back, 10,000 cycles | not specified | 0.857 completions per cycle | `make -C dv targets` |
+| line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 97.2% (4,537 of 4,666 lines) | `make coverage` |
+| branch coverage of the same files | at least 90% | 97.4% (3,321 of 3,410 branches) | `make coverage` |
+| cover points named in the test plan | every bin with a goal hit | 23 points, all bins hit except 15 bins of four points, which are known failures | `make coverage` |
 
 Synthesis of the default build (`make synth`, ASAP7 slow corner, 1.876 ns
 clock, `syn/constraints.sdc`) gives 1,405,989 cells, of which 349,961 are
@@ -175,11 +186,8 @@ and the translated range of translation to depth 10. The protocol model
 passed all 23 of its runs before the lock and atomic RTL was written
 (`make model`, about five minutes) and was not run again. `make test`
 passed all 424 of its test cases in the last `.ci/run`, and
-`dv/known_failures.txt` lists no test. `make lint` and `make elab` are clean.
-`make -C dv coverage` runs the top-level suite of the default build with
-Verilator's coverage and reaches 97.2% of the line points and 97.4% of the
-branch points of the RTL under `rtl/` (simulation models and bound checkers
-left out, nothing excluded). Place and route and equivalence of a routed
+`dv/known_failures.txt` lists no test, only four cover points. `make lint`
+and `make elab` are clean. Place and route and equivalence of a routed
 netlist have not been run on this design.
 
 ## Known issues
@@ -198,11 +206,17 @@ Each line gives the issue and its reason.
   path keeps about 93,000 flops, most of them the tracker's per-tag records,
   the parked requests with their operands and the atomic engine's per-entry
   state. Moving the fields that are only read by tag into RAM is not done.
-- Line and branch coverage is not in CI, although every unit now runs at the
-  top level, and the test plan's cover points have no goal that a run checks.
-  The formal proofs do not cover the invariant
-  that every accepted non-posted request gets exactly one completion within
-  the timeout bound, and the lock-stage proof is bounded at depth 14.
+- The formal proofs do not cover the invariant that every accepted
+  non-posted request gets exactly one completion within the timeout bound,
+  and the lock-stage proof is bounded at depth 14.
+- Fifteen bins of four cover points of the test plan are never hit, because
+  no test sends what they need. These are malformed TLPs, controller errors,
+  unknown requester IDs and requests toward a down peer on side B, completion
+  errors and timeouts on side A, a dropped completion, Swap or unsupported
+  non-posted request, a rejected Swap, a bad completion for the read of an
+  emulated atomic, and a write to an inbound scratchpad.
+  They are listed with their bins in `dv/known_failures.txt`, so
+  `make coverage` reports them without failing.
 - The bound checkers can fire at time 0 when Verilator starts from a random
   state with a seed other than 1, because `rst_n` itself starts random. Every
   run uses seed 1.
