@@ -24,6 +24,7 @@ INFO_LINE = re.compile(
 PLAN_POINT = re.compile(r"``((?:plan|top)\.[\w.]+)``")
 PLAN_BIN = re.compile(r"``([^`]+)``")
 GOAL_HEADING = "Cover point goals"
+DATA_HEADER = "# SystemC::Coverage-"
 
 
 class CheckFailed(Exception):
@@ -73,6 +74,8 @@ def read_info(info):
             hits = match["branch_hits"]
             source.branches.append((int(match["branch_line"]), 0 if hits == "-" else int(hits)))
         elif match["total"]:
+            if match["total"] in source.totals:
+                raise CheckFailed(f"{info}:{number}: second {match['total']} in a record")
             source.totals[match["total"]] = int(match["count"])
         else:
             source.check_totals(info, number)
@@ -96,6 +99,10 @@ def check_lines(build_dir, modules, minimum):
     missing = [path.name for path in data if not path.is_file()]
     if missing:
         raise CheckFailed(f"no line coverage from {', '.join(missing)}")
+    for path in data:
+        with path.open(errors="replace") as file:
+            if not file.readline().startswith(DATA_HEADER):
+                raise CheckFailed(f"{path} is not coverage data")
     info = build_dir / "coverage.info"
     info.unlink(missing_ok=True)
     # A point counts as hit from one hit on, as in BRH, instead of the tool's default of ten
