@@ -151,7 +151,7 @@ refused.
 | one-dword register reads back to back, 10,000 cycles | not specified | 0.857 completions per cycle | `make -C dv targets` |
 | line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 97.2% (4,537 of 4,666 lines) | `make coverage` |
 | branch coverage of the same files | at least 90% | 97.4% (3,321 of 3,410 branches) | `make coverage` |
-| cover points named in the test plan | every bin with a goal hit | 23 points, all bins hit except 15 bins of four points, which are known failures | `make coverage` |
+| cover points named in the test plan | every bin with a goal hit | 23 points, all bins hit except 14 bins of four points, which are known failures | `make coverage` |
 
 Synthesis of the default build (`make synth`, ASAP7 slow corner, 1.876 ns
 clock, `syn/constraints.sdc`) gives 1,405,989 cells, of which 349,961 are
@@ -209,7 +209,7 @@ Each line gives the issue and its reason.
 - The formal proofs do not cover the invariant that every accepted
   non-posted request gets exactly one completion within the timeout bound,
   and the lock-stage proof is bounded at depth 14.
-- Fifteen bins of four cover points of the test plan are never hit, because
+- Fourteen bins of four cover points of the test plan are never hit, because
   no test sends what they need. These are malformed TLPs, controller errors,
   unknown requester IDs and requests toward a down peer on side B, completion
   errors and timeouts on side A, a dropped completion, Swap or unsupported
