@@ -307,10 +307,17 @@ branch is hit from one hit on.
 
 Only files under ``rtl/`` count. The RAM macro models in ``rtl/sim`` and the
 bound checkers in ``rtl/bind`` are left out because they are not design.
-Lines and branches must each reach 90%, and nothing is excluded. Most of the
-unhit lines are the constant functions of ``edy_ram_pkg``, which run only at
-elaboration. ``coverage_unhit.txt`` lists every unhit line and branch by file
-and line number.
+Lines and branches must each reach 90%, and nothing is excluded.
+``coverage_unhit.txt`` lists every unhit line and branch by file and line
+number.
+
+Most of the unhit lines are not holes in the tests. The constant functions of
+``edy_ram_pkg`` run only at elaboration. Verilator also never counts a block
+that returns from a function, so such arms read as unhit however often they
+run. In ``first_byte_offset`` of ``edy_pkg``, for example, the function runs
+millions of times while the ``if`` arm of its first line shows no hit. We
+leave both in the figures rather than exclude them, because the figures stay
+well above 90%.
 
 Cover points
 ------------
