@@ -14,6 +14,7 @@ from model import NtbModel, Params, SideCfg, Tlp, mem_read, mem_write, win_reg
 from model.regs import WIN_OFS_BASE_HI, WIN_OFS_BASE_LO, WIN_OFS_CTRL, WIN_OFS_XLAT_HI, WIN_OFS_XLAT_LO
 from model.ntb import BAR_REGS, BAR_SYNC, BAR_WINDOWS
 import cover
+import cover_local
 
 SIDES = ("a", "b")
 FAR = {"a": "b", "b": "a"}
@@ -60,6 +61,7 @@ class ModelScoreboard(uvm_component):
         self.msix_items = []
         self.tick_every = 16
         self.truncated_cycle = {side: None for side in SIDES}
+        self.errors_logged = 0
 
     def build_phase(self):
         self.taps = {}
@@ -77,6 +79,7 @@ class ModelScoreboard(uvm_component):
             ctl.msix_ap.connect(self.taps[(side, "msix")].analysis_export)
         self.env.engine.add(self.on_cycle)
         self.model.on_first_error = self.dump_recent
+        self.model.on_logged_error = self.on_logged_error
 
     def dump_recent(self, message, count=8):
         """Log the last TLPs of every stream, to read the first mismatch in context."""
@@ -113,10 +116,17 @@ class ModelScoreboard(uvm_component):
             return
         self.sync_cfg()
         cycle = item.end_cycle if item.end_cycle is not None else self.env.cycle
+        logged = self.errors_logged
         verdict = self.model.rx(item.side, item.words, bar=item.bar, err=item.err, truncated=item.truncated,
                                 cycle=cycle)
         item.verdict = verdict
         cover.sample_verdict(verdict, item)
+        if self.errors_logged == logged:
+            cover.sample_error("none", verdict.side)
+
+    def on_logged_error(self, side, error):
+        self.errors_logged += 1
+        cover.sample_error(error.name, side)
 
     def on_tx(self, item):
         self.tx_items[item.side].append(item)
@@ -156,6 +166,10 @@ class NtbTest(EdyBaseTest):
                               SideCfg(), SideCfg(), lookup_built=self.lookup_built,
                               log=logging.getLogger("cocotb.model"))
         self.scoreboard = ModelScoreboard("scoreboard", self, self.env, self.model)
+        self.local_cover = cover_local.LocalCover(self)
+
+    def connect_phase(self):
+        self.local_cover.connect()
 
     async def body(self):
         self.rng = random.Random(self.env.seed * 1009 + sum(map(ord, type(self).__name__)))
