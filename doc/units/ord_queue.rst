@@ -67,8 +67,10 @@ the egress, header and first row, in cycle *t* + 2.
 
 Each TLP's last row carries a flag, and a small end queue keeps, per TLP whose rows are all
 written, whether it ended bad and its data credits. ``row_tlp_done`` and ``row_tlp_bad`` show the
-head of that end queue, which is the TLP at the front of the row stream. A crossing TLP that ends
-bad still goes out whole, and the egress nullifies it.
+head of that end queue, which is the TLP at the front of the row stream, and ``row_next_bad`` shows
+whether the TLP after it ended bad. The egress needs the second flag when a write starts in row 1
+beside the last row of the head. A crossing TLP that ends bad still goes out whole, and the egress
+nullifies it.
 
 Sequence numbers
 ~~~~~~~~~~~~~~~~

@@ -187,7 +187,9 @@ Bad writes and nullify
 A write that needs no splitting goes cut-through, and a beat waits only for the rows it needs.
 Its own rows decide how it ends:
 
-* last row flagged bad: its last beat is marked ``nullify``;
+* last row flagged bad: its last beat is marked ``nullify``. A write that starts in segment 1
+  beside the last row of the write before it takes its flag from ``oq_tx_row_next_bad``, because
+  ``oq_tx_row_tlp_bad`` still describes the write that ends in that beat;
 * a row flagged last before the header's row count (the parser closed it early on a link drop):
   the next beat ends it at once with ``eop`` at dword 0 and ``nullify``;
 * no row flagged last at the header's count (more payload than the length field): it is

@@ -30,6 +30,7 @@ module edy_tx_sched
     input logic [ROWS_PER_SLOT-1:0] oq_sched_row_last,
     input logic                     oq_sched_tlp_done,
     input logic                     oq_sched_tlp_bad,
+    input logic                     oq_sched_tlp_bad_next,
     input logic [ROWS_PER_SLOT-1:0] rw_sched_row_valid,
     input row_t [ROWS_PER_SLOT-1:0] rw_sched_row,
     input logic [ROWS_PER_SLOT-1:0] lcq_sched_row_valid,
@@ -420,13 +421,14 @@ module edy_tx_sched
       oq_sched_row_last,
       oq_sched_tlp_bad
     );
+    // Beside the last row of an open write, the second TLP's end is the next one queued
     second_check = oq_first(
       place1[SRC_OQ].first_rows,
       rows_offset[SRC_OQ][0],
       head_sched_cand[SRC_OQ].rows,
       split_sched_final,
       oq_sched_row_last,
-      oq_sched_tlp_bad
+      rows_offset[SRC_OQ][0] ? oq_sched_tlp_bad_next : oq_sched_tlp_bad
     );
     first_pop = first_check.pop;
     first_bad = first_check.bad;

@@ -39,6 +39,7 @@ module edy_oq_post_fifo
     input  logic [            1:0]            fifo_row_pop,
     output logic                              fifo_tlp_done,
     output logic                              fifo_tlp_bad,
+    output logic                              fifo_tlp_bad_next,
     output logic [            1:0]            fifo_ret_hdr,
     output logic [            1:0][      9:0] fifo_ret_data,
     output logic                              fifo_hdr_flushed,
@@ -311,7 +312,10 @@ module edy_oq_post_fifo
   end
 
   assign fifo_tlp_done = (end_count_q != '0);
-  assign fifo_tlp_bad  = fifo_tlp_done && end_head[0].bad;
+  assign fifo_tlp_bad = fifo_tlp_done && end_head[0].bad;
+
+  // The TLP after the head, for a start beside the head's last row
+  assign fifo_tlp_bad_next = (end_count_q > END_COUNT_W'(1)) && end_head[1].bad;
 
   // Credits of TLPs whose last row left, one lane per TLP and summed later
   always_comb begin

@@ -295,6 +295,7 @@ module edy_ntb
   logic        [           1:0]                oq_tx_row_last     [N_SIDE];
   logic                                        oq_tx_row_tlp_done [N_SIDE];
   logic                                        oq_tx_row_tlp_bad  [N_SIDE];
+  logic                                        oq_tx_row_next_bad [N_SIDE];
   logic        [           1:0]                tx_oq_row_pop      [N_SIDE];
 
   // Local posted FIFO head, split between the register file and the memory
@@ -449,6 +450,7 @@ module edy_ntb
         .oq_tx_row_last     (oq_tx_row_last[s]),
         .oq_tx_row_tlp_done (oq_tx_row_tlp_done[s]),
         .oq_tx_row_tlp_bad  (oq_tx_row_tlp_bad[s]),
+        .oq_tx_row_next_bad (oq_tx_row_next_bad[s]),
         .oq_regs_post_valid (oq_split_post_valid[s]),
         .oq_regs_post       (oq_split_post[s]),
         .oq_regs_row_valid  (oq_split_row_valid[s]),
@@ -486,6 +488,7 @@ module edy_ntb
         .oq_tx_row_last    (oq_tx_row_last[F]),
         .oq_tx_row_tlp_done(oq_tx_row_tlp_done[F]),
         .oq_tx_row_tlp_bad (oq_tx_row_tlp_bad[F]),
+        .oq_tx_row_next_bad(oq_tx_row_next_bad[F]),
         .oq_tx_seq_count   (oq_seq_count[F]),
         .oq_tx_seq_next    (oq_seq_next[F]),
         .oq_tx_seq_after   (oq_seq_after[F]),

@@ -505,3 +505,27 @@ async def test_reset_mid_traffic(dut):
         dws, bar = good_tlp(rng)
         st.tlp(dws, bar=bar)
     await run_stream(dut, st.beats)
+
+
+@cocotb.test()
+async def test_short_payload_after_carried_tlp(dut):
+    """A write whose length field exceeds its payload starts in segment 1 of the beat where a
+    carried write ends in segment 0, so its end comes from eop while its length asks for more."""
+    start_clock(dut)
+    rng = random.Random(8)
+    st = stim.Stream(rng)
+
+    def wr(addr, len_dw, payload_dw=None):
+        return stim.build(stim.mem_write(rng, addr, len_dw, four=True), rng, payload_dw=payload_dw)
+
+    for first_dw in (11, 12, 19, 27):
+        for carried_dw in (20, 12, 36):
+            for length in (5, 6, 8, 3):
+                st.tlp(wr(0x1_0000_1000, first_dw), seg=0)
+                st.tlp(wr(0x1_0000_1100, carried_dw), seg=None)
+                if st.pos != 8:
+                    st.idle(1)
+                    continue
+                st.tlp(wr(0x1_0000_0800, length, payload_dw=4), seg=1)
+                st.tlp(wr(0x1_0000_1200, 5), seg=0)
+    await run_stream(dut, st.beats)

@@ -267,13 +267,18 @@ class Env:
         dut.oq_tx_row_valid.value = (1 << len(front)) - 1
         dut.oq_tx_row.value = sum(entry[0] << (ROW_W * index) for index, entry in enumerate(front))
         dut.oq_tx_row_last.value = sum(int(entry[1]) << index for index, entry in enumerate(front))
-        done = bad = 0
+        done = bad = bad_next = 0
         if front:
             owner = front[0][2]
             done = int(all(entry[3] <= self.cycle for entry in self.oq_rows.rows if entry[2] is owner))
             bad = int(owner.bad and done)
+        if len(front) > 1 and front[1][2] is not front[0][2] and done:
+            owner = front[1][2]
+            bad_next = int(owner.bad and all(entry[3] <= self.cycle for entry in self.oq_rows.rows
+                                             if entry[2] is owner))
         dut.oq_tx_row_tlp_done.value = done
         dut.oq_tx_row_tlp_bad.value = bad
+        dut.oq_tx_row_next_bad.value = bad_next
 
         atm = self.atm[0] if self.atm else None
         dut.atm_tx_post_valid.value = int(atm is not None)
