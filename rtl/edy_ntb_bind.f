@@ -6,6 +6,7 @@ rtl/bind/edy_fifo_chk.sv
 rtl/bind/edy_lcq_chk.sv
 rtl/bind/edy_local_post_split_chk.sv
 rtl/bind/edy_np_track_chk.sv
+rtl/bind/edy_np_record_chk.sv
 rtl/bind/edy_ord_queue_chk.sv
 rtl/bind/edy_ram_sp_chk.sv
 rtl/bind/edy_regfile_chk.sv

@@ -20,12 +20,12 @@ module edy_atomic_chk
     input logic                           err_trk_req_down,
 
     // Atomics in flight in the tracker and in the engine
-    input logic       [ N_TAG-1:0]            tag_alloc_q,
-    input logic       [ N_TAG-1:0]            tag_lock_q,
-    input np_record_t [ N_TAG-1:0]            tag_record_q,
-    input logic       [N_LOCK-1:0]            engine_busy,
-    input logic       [N_LOCK-1:0][AGE_W-1:0] entry_age,
-    input logic       [ AGE_W-1:0]            result_age,
+    input logic         [ N_TAG-1:0]            tag_alloc_q,
+    input logic         [ N_TAG-1:0]            tag_lock_q,
+    input np_tag_info_t [ N_TAG-1:0]            tag_info_q,
+    input logic         [N_LOCK-1:0]            engine_busy,
+    input logic         [N_LOCK-1:0][AGE_W-1:0] entry_age,
+    input logic         [ AGE_W-1:0]            result_age,
 
     // Engine handshakes
     input logic      atm_tx_post_valid,
@@ -89,9 +89,9 @@ module edy_atomic_chk
     end
     for (int t = 0; t < N_TAG; t++) begin
       if (tag_alloc_q[t] && tag_lock_q[t]) begin
-        if (!held_q[LOCK_SEL_W'(tag_record_q[t].lock_idx)]) tag_without_lock = 1'b1;
-        if (tracker_holds[LOCK_SEL_W'(tag_record_q[t].lock_idx)]) lock_shared = 1'b1;
-        tracker_holds[LOCK_SEL_W'(tag_record_q[t].lock_idx)] = 1'b1;
+        if (!held_q[LOCK_SEL_W'(tag_info_q[t].lock_idx)]) tag_without_lock = 1'b1;
+        if (tracker_holds[LOCK_SEL_W'(tag_info_q[t].lock_idx)]) lock_shared = 1'b1;
+        tracker_holds[LOCK_SEL_W'(tag_info_q[t].lock_idx)] = 1'b1;
       end
     end
     if ((tracker_holds & engine_busy) != '0) lock_shared = 1'b1;
@@ -185,7 +185,7 @@ bind edy_np_path edy_atomic_chk #(
     .err_trk_req_down (err_trk_req_down),
     .tag_alloc_q      (u_trk.tag_alloc_q),
     .tag_lock_q       (u_trk.tag_lock_q),
-    .tag_record_q     (u_trk.tag_record_q),
+    .tag_info_q       (u_trk.tag_info_q),
     .engine_busy      (u_atm.busy),
     .entry_age        (u_atm.age_q),
     .result_age       (u_atm.result_q.age),

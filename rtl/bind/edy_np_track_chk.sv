@@ -236,6 +236,6 @@ bind edy_np_path edy_np_track_chk #(
     .hdr_push           (u_rw.hdr_push),
     .hdr_wdata          (u_rw.hdr_wdata),
     .abort_push         (u_rw.trk_rw_abort_valid & {2{u_rw.rw_trk_abort_ready}}),
-    .abort_wdata        (u_rw.abort_hdr)
+    .abort_wdata        (u_rw.u_abort.abort_hdr)
 );
 // verilator lint_on UNUSEDSIGNAL

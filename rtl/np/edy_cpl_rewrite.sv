@@ -60,7 +60,6 @@ module edy_cpl_rewrite
   localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH);
   localparam int unsigned GLOBAL_W = $clog2(SLOT_TOTAL);
   localparam int unsigned TAG_IDX_W = $clog2(N_TAG);
-  localparam int unsigned FRAG_ENTRY_W = $bits(rw_frag_t);
   localparam int unsigned HDR_DEPTH = 4;
   localparam int unsigned ROW_DEPTH = 8;
   localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1);
@@ -198,13 +197,6 @@ module edy_cpl_rewrite
   logic                               piece_hdr_done_q;
   logic                               piece_rows_done_q;
   logic                               piece_tail_done_q;
-  rw_frag_t                           head_frag_q;
-  // A tail fragment always starts at dword 0 of the piece's last row
-  /* verilator lint_off UNUSEDSIGNAL */
-  rw_frag_t                           tail_frag_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  rw_frag_t                           head_frag_rdata;
-  rw_frag_t                           tail_frag_rdata;
 
   logic                               cmd_accept;
   rw_cmd_t                            engine_cmd;
@@ -239,15 +231,6 @@ module edy_cpl_rewrite
   logic     [           GLOBAL_W-1:0] read_global;
   logic     [        ROW_COUNT_W-1:0] row_count;
   logic                               read_valid_q;
-  logic     [                    1:0] read_bank_q;
-  logic     [         SLOT_ROW_W-1:0] read_row_q;
-  logic                               read_head_q;
-  logic                               read_tail_q;
-  logic     [         SLOT_ROW_W-1:0] read_tail_row_q;
-  logic                               read_engine_q;
-  logic                               read_to_engine_q;
-  logic     [         LOCK_IDX_W-1:0] read_lock_idx_q;
-  logic                               read_poisoned_q;
 
   assign frag_conflict = trk_rw_wr.frag_valid && (trk_rw_cmd.action == ACT_FORWARD) &&
                          ((trk_rw_cmd.head_frag && !trk_rw_wr.frag_tail) ||
@@ -447,125 +430,44 @@ module edy_cpl_rewrite
     end
   end
 
-  // RAMs
-
-  row_t [N_BANK-1:0] bank_rdata;
-
-  for (genvar b = 0; b < N_BANK; b++) begin : g_bank
-    logic bank_read;
-    assign bank_read = row_read && !piece_engine_q && (read_global[1:0] == 2'(b));
-    edy_ram_sp #(
-        .WIDTH(ROW_W),
-        .DEPTH(BANK_DEPTH)
-    ) u_bank (
-        .clk      (clk),
-        .ram_en   (bank_write[b] || bank_read),
-        .ram_we   (bank_write[b]),
-        .ram_addr (bank_write[b] ? bank_write_addr[b] : BANK_ADDR_W'(read_global >> 2)),
-        .ram_wdata(bank_write_data[b]),
-        .ram_rdata(bank_rdata[b])
-    );
-  end
-
-  // Fragments are read when the piece is taken and held for its rows
-  logic head_frag_read;
-  logic tail_frag_read;
-  logic head_frag_write;
-  logic tail_frag_write;
-
-  assign head_frag_write = trk_rw_wr.frag_valid && !trk_rw_wr.frag_tail;
-  assign tail_frag_write = trk_rw_wr.frag_valid && trk_rw_wr.frag_tail;
-  assign head_frag_read  = cmd_load && trk_rw_cmd.head_frag;
-  assign tail_frag_read  = cmd_load && trk_rw_cmd.tail_frag;
-
-  edy_ram_sp #(
-      .WIDTH(FRAG_ENTRY_W),
-      .DEPTH(N_TAG)
-  ) u_head_frag (
-      .clk      (clk),
-      .ram_en   (head_frag_write || head_frag_read),
-      .ram_we   (head_frag_write),
-      .ram_addr (head_frag_write ? TAG_IDX_W'(trk_rw_wr.frag_slot) : TAG_IDX_W'(trk_rw_cmd.slot)),
-      .ram_wdata(frag_write),
-      .ram_rdata(head_frag_rdata)
+  // Row banks and fragments
+  edy_cpl_rows #(
+      .N_TAG(N_TAG)
+  ) u_rows (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bank_write       (bank_write),
+      .bank_write_addr  (bank_write_addr),
+      .bank_write_data  (bank_write_data),
+      .frag_write_valid (trk_rw_wr.frag_valid),
+      .frag_write_tail  (trk_rw_wr.frag_tail),
+      .frag_write_slot  (TAG_IDX_W'(trk_rw_wr.frag_slot)),
+      .frag_write       (frag_write),
+      .head_frag_read   (cmd_load && trk_rw_cmd.head_frag),
+      .tail_frag_read   (cmd_load && trk_rw_cmd.tail_frag),
+      .frag_read_slot   (TAG_IDX_W'(trk_rw_cmd.slot)),
+      .piece_first_q    (piece_first_q),
+      .piece_head_frag  (piece_q.head_frag),
+      .piece_tail_frag  (piece_q.tail_frag),
+      .piece_engine_q   (piece_engine_q),
+      .piece_to_engine_q(piece_to_engine_q),
+      .piece_lock_idx   (piece_q.rec.lock_idx),
+      .piece_poisoned   (piece_q.poisoned),
+      .piece_row_q      (piece_row_q),
+      .piece_last_row   (piece_last_row),
+      .read_engine_row_q(read_engine_row_q),
+      .row_read         (row_read),
+      .read_global      (read_global),
+      .read_valid_q     (read_valid_q),
+      .rw_tx_row_valid  (rw_tx_row_valid),
+      .rw_tx_row        (rw_tx_row),
+      .tx_rw_row_pop    (tx_rw_row_pop),
+      .row_count        (row_count),
+      .rw_atm_data_valid(rw_atm_data_valid),
+      .rw_atm_data      (rw_atm_data)
   );
 
-  edy_ram_sp #(
-      .WIDTH(FRAG_ENTRY_W),
-      .DEPTH(N_TAG)
-  ) u_tail_frag (
-      .clk      (clk),
-      .ram_en   (tail_frag_write || tail_frag_read),
-      .ram_we   (tail_frag_write),
-      .ram_addr (tail_frag_write ? TAG_IDX_W'(trk_rw_wr.frag_slot) : TAG_IDX_W'(trk_rw_cmd.slot)),
-      .ram_wdata(frag_write),
-      .ram_rdata(tail_frag_rdata)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_frag_q <= '0;
-      tail_frag_q <= '0;
-    end else if (piece_first_q) begin
-      head_frag_q <= piece_q.head_frag ? head_frag_rdata : '0;
-      tail_frag_q <= piece_q.tail_frag ? tail_frag_rdata : '0;
-    end
-  end
-
-  // Row read pipe and fragment overlay
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_valid_q     <= 1'b0;
-      read_engine_q    <= 1'b0;
-      read_to_engine_q <= 1'b0;
-      read_lock_idx_q  <= '0;
-      read_poisoned_q  <= 1'b0;
-      read_bank_q      <= '0;
-      read_row_q       <= '0;
-      read_head_q      <= 1'b0;
-      read_tail_q      <= 1'b0;
-      read_tail_row_q  <= '0;
-    end else begin
-      read_valid_q <= row_read;
-      if (row_read) begin
-        read_engine_q    <= piece_engine_q;
-        read_to_engine_q <= piece_to_engine_q;
-        read_lock_idx_q  <= piece_q.rec.lock_idx;
-        read_poisoned_q  <= piece_q.poisoned;
-        read_bank_q      <= read_global[1:0];
-        read_row_q       <= piece_row_q;
-        read_head_q      <= piece_q.head_frag;
-        read_tail_q      <= piece_q.tail_frag;
-        read_tail_row_q  <= piece_last_row;
-      end
-    end
-  end
-
-  row_t row_out;
-
-  logic [7:0][31:0] head_dwords;
-  assign head_dwords = {96'b0, head_frag_q.data};
-
-  always_comb begin
-    row_out = read_engine_q ? read_engine_row_q : bank_rdata[read_bank_q];
-    for (int d = 0; d < ROW_W / 32; d++) begin
-      logic [5:0] position;
-      logic [5:0] index;
-      position = {1'b0, read_row_q[0], 4'(d)};
-      index    = position - {2'b00, head_frag_q.offset};
-      if (!read_engine_q && read_head_q && read_row_q <= SLOT_ROW_W'(1) && position >= {2'b00, head_frag_q.offset} &&
-          index < {3'b000, head_frag_q.count}) begin
-        row_out[32*d+:32] = head_dwords[index[2:0]];
-      end
-      if (!read_engine_q && read_tail_q && read_row_q == read_tail_row_q && d < 32'(tail_frag_q.count)) begin
-        row_out[32*d+:32] = tail_frag_q.data[32*d+:32];
-      end
-    end
-  end
-
-  // Output queues
-
+  // Header queue
   edy_fifo #(
       .WIDTH($bits(cpl_out_t)),
       .DEPTH(HDR_DEPTH)
@@ -583,68 +485,18 @@ module edy_cpl_rewrite
 
   assign rw_tx_cpl_valid = !hdr_empty;
 
-  edy_np_fifo2 #(
-      .WIDTH(ROW_W),
-      .DEPTH(ROW_DEPTH)
-  ) u_row_fifo (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .fifo_clear     (1'b0),
-      .fifo_push      (read_valid_q && !read_to_engine_q),
-      .fifo_wdata     (row_out),
-      .fifo_pop       (tx_rw_row_pop),
-      .fifo_head_valid(rw_tx_row_valid),
-      .fifo_head      (rw_tx_row),
-      .fifo_count     (row_count)
-  );
-
-  assign rw_atm_data_valid    = read_valid_q && read_to_engine_q;
-  assign rw_atm_data.lock_idx = read_lock_idx_q;
-  assign rw_atm_data.poisoned = read_poisoned_q;
-  assign rw_atm_data.row      = row_out;
-
   // Abort path
-
-  // The pair moves on together, and a lone odd abort moves to entry 0
-  cpl_out_t [1:0] abort_hdr;
-
-  always_comb begin
-    for (int k = 0; k < 2; k++) begin
-      abort_hdr[k]                = '0;
-      abort_hdr[k].hdr.fmt        = FMT_3DW_NODATA;
-      abort_hdr[k].hdr.typ        = TYPE_CPL;
-      abort_hdr[k].hdr.tc         = trk_rw_abort[k].rec.tc;
-      abort_hdr[k].hdr.attr       = trk_rw_abort[k].rec.attr;
-      abort_hdr[k].hdr.req_id     = trk_rw_abort[k].rec.req_id;
-      abort_hdr[k].hdr.tag        = trk_rw_abort[k].rec.tag;
-      abort_hdr[k].hdr.cpl_id     = cfg_rw_req.bdf;
-      abort_hdr[k].hdr.cpl_status = trk_rw_abort[k].status;
-      if (trk_rw_abort[k].rec.atomic) begin
-        abort_hdr[k].hdr.byte_count = 12'd4;
-      end else begin
-        abort_hdr[k].hdr.byte_count = trk_rw_abort[k].rec.orig_remaining[11:0];
-        abort_hdr[k].hdr.addr[6:0]  = trk_rw_abort[k].rec.start_addr;
-      end
-      abort_hdr[k].stamp    = oqy_rw_seq_count;
-      abort_hdr[k].no_stamp = 1'b1;
-    end
-  end
-
-  assign rw_trk_abort_ready = (rw_tx_abort_valid == '0) || tx_rw_abort_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rw_tx_abort_valid <= '0;
-    end else if (rw_trk_abort_ready) begin
-      rw_tx_abort_valid <= {&trk_rw_abort_valid, |trk_rw_abort_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rw_trk_abort_ready && trk_rw_abort_valid != '0) begin
-      rw_tx_abort[0] <= trk_rw_abort_valid[0] ? abort_hdr[0] : abort_hdr[1];
-      rw_tx_abort[1] <= abort_hdr[1];
-    end
-  end
+  edy_cpl_abort u_abort (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .trk_rw_abort_valid(trk_rw_abort_valid),
+      .trk_rw_abort      (trk_rw_abort),
+      .rw_trk_abort_ready(rw_trk_abort_ready),
+      .cfg_rw_bdf        (cfg_rw_req.bdf),
+      .oqy_rw_seq_count  (oqy_rw_seq_count),
+      .rw_tx_abort_valid (rw_tx_abort_valid),
+      .rw_tx_abort       (rw_tx_abort),
+      .tx_rw_abort_ready (tx_rw_abort_ready)
+  );
 
 endmodule

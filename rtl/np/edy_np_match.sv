@@ -17,9 +17,9 @@ module edy_np_match
 
     // The rows go to the rewriter
     /* verilator lint_off UNUSEDSIGNAL */
-    input xl_slot_t   [N_SLOT-1:0] xl_trk_slot,
-    input cfg_side_t               cfg_trk_cpl,
-    input np_record_t [ N_TAG-1:0] tag_record_q,
+    input xl_slot_t     [N_SLOT-1:0] xl_trk_slot,
+    input cfg_side_t                 cfg_trk_cpl,
+    input np_tag_info_t [ N_TAG-1:0] tag_info_q,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic [N_TAG-1:0]      tag_alloc_q,
@@ -138,15 +138,15 @@ module edy_np_match
       input logic [TAG_IDX_W-1:0] tag, input logic [N_TAG-1:0] alloc,
       input logic [N_TAG-1:0] far_open, input logic [N_TAG-1:0] ended,
       input logic [N_TAG-1:0][9:0] remaining, input logic [N_TAG-1:0][9:0] rel_next,
-      input np_record_t [N_TAG-1:0] record, input slot_event_t [N_SLOT-1:0] pending);
+      input np_tag_info_t [N_TAG-1:0] info, input slot_event_t [N_SLOT-1:0] pending);
     chk_view_t view;
     view.alloc      = alloc[tag];
     view.far_open   = far_open[tag];
     view.ended      = ended[tag];
     view.remaining  = remaining[tag];
     view.rel_next   = rel_next[tag];
-    view.start_addr = record[tag].start_addr;
-    view.native     = record[tag].atomic && !record[tag].engine;
+    view.start_addr = info[tag].start_addr;
+    view.native     = info[tag].atomic && !info[tag].engine;
 
     // Events of last cycle reach the tag state only at the end of this one
     for (int p = 0; p < N_SLOT; p++) begin
@@ -230,7 +230,7 @@ module edy_np_match
       tag_ended_q,
       tag_remaining_q,
       tag_rel_next_q,
-      tag_record_q,
+      tag_info_q,
       slot_event
     );
     lane0_bytes = cpl_bytes(lane_q[0].info.hdr);
@@ -301,7 +301,7 @@ module edy_np_match
               tag_ended_q,
               tag_remaining_q,
               tag_rel_next_q,
-              tag_record_q,
+              tag_info_q,
               slot_event
             );
             view_fits = cpl_fits(h, view.remaining, view.rel_next, view.start_addr[6], view.native);

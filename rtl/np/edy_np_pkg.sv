@@ -34,6 +34,69 @@ package edy_np_pkg;
     logic [LOCK_IDX_W-1:0] lock_idx;
   } np_record_t;
 
+  // The fields of a record that the completion lanes, the lock release and the in-flight
+  // counts read every cycle stay in flops per tag
+  typedef struct packed {
+    logic [6:0]            start_addr;
+    logic [WIN_IDX_W-1:0]  win;
+    logic                  atomic;
+    logic                  engine;
+    logic [LOCK_IDX_W-1:0] lock_idx;
+  } np_tag_info_t;
+
+  // The rest is read only by tag when a piece is answered, and lives in the record RAM
+  typedef struct packed {
+    logic [15:0]      req_id;
+    logic [TAG_W-1:0] tag;
+    logic [2:0]       tc;
+    logic [2:0]       attr;
+    logic [12:0]      orig_remaining;
+    logic [9:0]       piece_bytes;
+    logic             locked;
+  } np_reply_t;
+
+  // Each half takes only its own fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic np_tag_info_t record_info(input np_record_t record);
+    np_tag_info_t info;
+    info.start_addr = record.start_addr;
+    info.win        = record.win;
+    info.atomic     = record.atomic;
+    info.engine     = record.engine;
+    info.lock_idx   = record.lock_idx;
+    return info;
+  endfunction
+
+  function automatic np_reply_t record_reply(input np_record_t record);
+    np_reply_t reply;
+    reply.req_id         = record.req_id;
+    reply.tag            = record.tag;
+    reply.tc             = record.tc;
+    reply.attr           = record.attr;
+    reply.orig_remaining = record.orig_remaining;
+    reply.piece_bytes    = record.piece_bytes;
+    reply.locked         = record.locked;
+    return reply;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic np_record_t record_join(input np_tag_info_t info, input np_reply_t reply);
+    np_record_t record;
+    record.req_id         = reply.req_id;
+    record.tag            = reply.tag;
+    record.tc             = reply.tc;
+    record.attr           = reply.attr;
+    record.orig_remaining = reply.orig_remaining;
+    record.start_addr     = info.start_addr;
+    record.piece_bytes    = reply.piece_bytes;
+    record.win            = info.win;
+    record.atomic         = info.atomic;
+    record.engine         = info.engine;
+    record.locked         = reply.locked;
+    record.lock_idx       = info.lock_idx;
+    return record;
+  endfunction
+
   // A request entering the splitter, from the lock stage or the atomic engine
   typedef struct packed {
     lck_req_t lck;

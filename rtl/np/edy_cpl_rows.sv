@@ -1,0 +1,210 @@
+// Row banks, fragment RAMs and row read pipe of the completion rewriter
+module edy_cpl_rows
+  import edy_pkg::*;
+  import edy_np_pkg::*;
+#(
+    parameter  int unsigned N_TAG       = N_TAG_DEF,
+    localparam int unsigned N_BANK      = 4,
+    localparam int unsigned BANK_DEPTH  = N_TAG * SLOT_ROWS / N_BANK,
+    localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH),
+    localparam int unsigned GLOBAL_W    = $clog2(N_TAG * SLOT_ROWS),
+    localparam int unsigned TAG_IDX_W   = $clog2(N_TAG),
+    localparam int unsigned ROW_DEPTH   = 8,
+    localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Bank writes, registered by the rewriter
+    input logic [N_BANK-1:0]                  bank_write,
+    input logic [N_BANK-1:0][BANK_ADDR_W-1:0] bank_write_addr,
+    input row_t [N_BANK-1:0]                  bank_write_data,
+
+    input logic                     frag_write_valid,
+    input logic                     frag_write_tail,
+    input logic     [TAG_IDX_W-1:0] frag_write_slot,
+    input rw_frag_t                 frag_write,
+
+    // Fragments of a piece being taken
+    input logic                 head_frag_read,
+    input logic                 tail_frag_read,
+    input logic [TAG_IDX_W-1:0] frag_read_slot,
+
+    // Piece in progress
+    input logic                  piece_first_q,
+    input logic                  piece_head_frag,
+    input logic                  piece_tail_frag,
+    input logic                  piece_engine_q,
+    input logic                  piece_to_engine_q,
+    input logic [LOCK_IDX_W-1:0] piece_lock_idx,
+    input logic                  piece_poisoned,
+    input logic [SLOT_ROW_W-1:0] piece_row_q,
+    input logic [SLOT_ROW_W-1:0] piece_last_row,
+    input row_t                  read_engine_row_q,
+
+    input  logic                row_read,
+    input  logic [GLOBAL_W-1:0] read_global,
+    output logic                read_valid_q,
+
+    output logic [ROWS_PER_SLOT-1:0] rw_tx_row_valid,
+    output row_t [ROWS_PER_SLOT-1:0] rw_tx_row,
+    input  logic [ROWS_PER_SLOT-1:0] tx_rw_row_pop,
+    output logic [  ROW_COUNT_W-1:0] row_count,
+
+    output logic      rw_atm_data_valid,
+    output atm_data_t rw_atm_data
+);
+
+  localparam int unsigned FRAG_ENTRY_W = $bits(rw_frag_t);
+
+  rw_frag_t                  head_frag_q;
+  // A tail fragment always starts at dword 0 of the piece's last row
+  /* verilator lint_off UNUSEDSIGNAL */
+  rw_frag_t                  tail_frag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rw_frag_t                  head_frag_rdata;
+  rw_frag_t                  tail_frag_rdata;
+  logic                      read_engine_q;
+  logic                      read_to_engine_q;
+  logic     [LOCK_IDX_W-1:0] read_lock_idx_q;
+  logic                      read_poisoned_q;
+  logic     [           1:0] read_bank_q;
+  logic     [SLOT_ROW_W-1:0] read_row_q;
+  logic                      read_head_q;
+  logic                      read_tail_q;
+  logic     [SLOT_ROW_W-1:0] read_tail_row_q;
+
+  // Row banks
+  row_t     [    N_BANK-1:0] bank_rdata;
+
+  for (genvar b = 0; b < N_BANK; b++) begin : g_bank
+    logic bank_read;
+    assign bank_read = row_read && !piece_engine_q && (read_global[1:0] == 2'(b));
+    edy_ram_sp #(
+        .WIDTH(ROW_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_bank (
+        .clk      (clk),
+        .ram_en   (bank_write[b] || bank_read),
+        .ram_we   (bank_write[b]),
+        .ram_addr (bank_write[b] ? bank_write_addr[b] : BANK_ADDR_W'(read_global >> 2)),
+        .ram_wdata(bank_write_data[b]),
+        .ram_rdata(bank_rdata[b])
+    );
+  end
+
+  // Fragments are read when the piece is taken and held for its rows
+  logic head_frag_write;
+  logic tail_frag_write;
+
+  assign head_frag_write = frag_write_valid && !frag_write_tail;
+  assign tail_frag_write = frag_write_valid && frag_write_tail;
+
+  edy_ram_sp #(
+      .WIDTH(FRAG_ENTRY_W),
+      .DEPTH(N_TAG)
+  ) u_head_frag (
+      .clk      (clk),
+      .ram_en   (head_frag_write || head_frag_read),
+      .ram_we   (head_frag_write),
+      .ram_addr (head_frag_write ? frag_write_slot : frag_read_slot),
+      .ram_wdata(frag_write),
+      .ram_rdata(head_frag_rdata)
+  );
+
+  edy_ram_sp #(
+      .WIDTH(FRAG_ENTRY_W),
+      .DEPTH(N_TAG)
+  ) u_tail_frag (
+      .clk      (clk),
+      .ram_en   (tail_frag_write || tail_frag_read),
+      .ram_we   (tail_frag_write),
+      .ram_addr (tail_frag_write ? frag_write_slot : frag_read_slot),
+      .ram_wdata(frag_write),
+      .ram_rdata(tail_frag_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_frag_q <= '0;
+      tail_frag_q <= '0;
+    end else if (piece_first_q) begin
+      head_frag_q <= piece_head_frag ? head_frag_rdata : '0;
+      tail_frag_q <= piece_tail_frag ? tail_frag_rdata : '0;
+    end
+  end
+
+  // Row read pipe and fragment overlay
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q     <= 1'b0;
+      read_engine_q    <= 1'b0;
+      read_to_engine_q <= 1'b0;
+      read_lock_idx_q  <= '0;
+      read_poisoned_q  <= 1'b0;
+      read_bank_q      <= '0;
+      read_row_q       <= '0;
+      read_head_q      <= 1'b0;
+      read_tail_q      <= 1'b0;
+      read_tail_row_q  <= '0;
+    end else begin
+      read_valid_q <= row_read;
+      if (row_read) begin
+        read_engine_q    <= piece_engine_q;
+        read_to_engine_q <= piece_to_engine_q;
+        read_lock_idx_q  <= piece_lock_idx;
+        read_poisoned_q  <= piece_poisoned;
+        read_bank_q      <= read_global[1:0];
+        read_row_q       <= piece_row_q;
+        read_head_q      <= piece_head_frag;
+        read_tail_q      <= piece_tail_frag;
+        read_tail_row_q  <= piece_last_row;
+      end
+    end
+  end
+
+  row_t row_out;
+
+  logic [7:0][31:0] head_dwords;
+  assign head_dwords = {96'b0, head_frag_q.data};
+
+  always_comb begin
+    row_out = read_engine_q ? read_engine_row_q : bank_rdata[read_bank_q];
+    for (int d = 0; d < ROW_W / 32; d++) begin
+      logic [5:0] position;
+      logic [5:0] index;
+      position = {1'b0, read_row_q[0], 4'(d)};
+      index    = position - {2'b00, head_frag_q.offset};
+      if (!read_engine_q && read_head_q && read_row_q <= SLOT_ROW_W'(1) && position >= {2'b00, head_frag_q.offset} &&
+          index < {3'b000, head_frag_q.count}) begin
+        row_out[32*d+:32] = head_dwords[index[2:0]];
+      end
+      if (!read_engine_q && read_tail_q && read_row_q == read_tail_row_q && d < 32'(tail_frag_q.count)) begin
+        row_out[32*d+:32] = tail_frag_q.data[32*d+:32];
+      end
+    end
+  end
+
+  // Row queue toward the egress
+  edy_np_fifo2 #(
+      .WIDTH(ROW_W),
+      .DEPTH(ROW_DEPTH)
+  ) u_row_fifo (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fifo_clear     (1'b0),
+      .fifo_push      (read_valid_q && !read_to_engine_q),
+      .fifo_wdata     (row_out),
+      .fifo_pop       (tx_rw_row_pop),
+      .fifo_head_valid(rw_tx_row_valid),
+      .fifo_head      (rw_tx_row),
+      .fifo_count     (row_count)
+  );
+
+  assign rw_atm_data_valid    = read_valid_q && read_to_engine_q;
+  assign rw_atm_data.lock_idx = read_lock_idx_q;
+  assign rw_atm_data.poisoned = read_poisoned_q;
+  assign rw_atm_data.row      = row_out;
+
+endmodule
