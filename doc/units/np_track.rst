@@ -9,11 +9,31 @@ level wires up.
 The tracker takes crossing reads from the ordering queue, gives every piece of a
 read a tag of the bridge, checks the far host's completions and decides when
 each piece may go back to the requester. It holds the per-tag state itself and
-uses two submodules, the splitter (``edy_np_split``) and the completion checks
-of both lanes (``edy_np_match``). The rewriter owns the reassembly buffer and
-builds the completions toward the requester. Both sides' configuration
-inputs are registered where they enter ``edy_np_path``, so a change applies
-one cycle later.
+uses these submodules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``edy_np_split``
+     - the input buffer, tag allocation and the cutting of reads into pieces
+   * - ``edy_np_match``
+     - the completion checks of both parser lanes
+   * - ``edy_np_serve``
+     - the service stages, the two abort lanes and the record RAM (``edy_np_record``)
+   * - ``edy_np_timer``
+     - the age and quarantine ticks
+   * - ``edy_np_log``
+     - the lanes' error events and the held timeout logs
+   * - ``edy_np_inflight``
+     - the in-flight counts per window and their register reads
+
+The rewriter owns the reassembly buffer and builds the completions toward the
+requester. Its row banks, fragment RAMs and row queue are in ``edy_cpl_rows``,
+and the abort path is in ``edy_cpl_abort``. Both sides' configuration inputs
+are registered where they enter ``edy_np_path``, so a change applies one cycle
+later.
 
 Requests and tags
 -----------------
@@ -50,11 +70,75 @@ them in flops until the rewriter takes the command.
 
 A native atomic is one piece of its operand size that carries its payload to the far
 egress. Per tag we keep the check fields (bytes still expected and the position of
-the next byte) and a rewrite record (requester ID and tag, TC, attributes, the
-read's bytes from this piece on, the piece's first address bits, its size and
-window, and for atomics the AtomicOp flag, the engine flag and the lock entry) in flops.
+the next byte) in flops, and a rewrite record split in two, as described under
+Tag records below.
 A tag whose record holds a lock entry of a native atomic is freed only after a picker has
 sent its release on ``rel_lck_valid[0]``, one per cycle.
+
+Tag records
+-----------
+
+The rewrite record of a piece is written when the piece issues. Only a few of
+its fields are needed in every cycle, so only those stay in flops per tag
+(``np_tag_info_t``, 18 bits). The rest (``np_reply_t``, 56 bits) is needed only
+when the piece is answered, and it lives in a RAM behind ``edy_ram_sp``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Kept in
+     - Read by
+   * - first address bits (``start_addr``), AtomicOp and engine flags
+     - flops
+     - both completion lanes, every cycle
+   * - lock entry (``lock_idx``), window (``win``)
+     - flops
+     - the lock release picker, the engine's end notices and the in-flight counts,
+       in the cycle a stage fires
+   * - requester ID and tag, TC, attributes, remaining bytes of the read, piece size,
+       lock flag
+     - record RAM
+     - the look stage of the service and the abort lanes
+
+With 256 tags this takes 4,600 flops per path instead of about 19,000, and the
+record RAM is two banks of 128 words of 56 bits. A one-port macro serves a read
+or a write in a cycle, so we bank the RAM by the lowest tag bit. Abort lane
+``h`` only ever serves tags whose lowest bit is ``h``, so it reads bank ``h``
+alone, and the service reads whichever bank its tag falls in. Each bank serves
+one access per cycle in this order:
+
+1. the write of a newly issued piece,
+2. the read of the abort lane of that bank,
+3. the read of the service.
+
+The record is written from a register the cycle after its piece issues, so the
+RAM pins start from flops. This is safe because no stage can want a tag that
+early. A tag becomes a candidate of a picker only once it has landed or ended,
+and the earliest end is a far side going down in the cycle after the issue.
+The tag state takes that a cycle later, and the picker registers its
+summaries, so the first read of a new tag comes three cycles after its issue,
+two cycles after its write. A request that the splitter answers without a tag
+never touches the RAM, because its abort carries the record from the
+splitter's own registers.
+
+A stage reads its picker's candidate in every cycle its bank is free, whether
+or not it can take the candidate then, so the bank address never waits for the
+rewriter's ready. A stage takes a tag only in a cycle its read is granted. The
+data arrives in the next cycle, when the stage uses it directly and also keeps
+a copy in a register of its own for the cycles it waits for the rewriter or the
+egress. No stage reads its tag twice, and no stage can act on another tag's
+data. An abort lane that the egress held back in the previous cycle stops
+reading until its stage moves, because otherwise a blocked lane would keep the
+service away from its bank.
+
+For example, with the far side down and both abort lanes busy, each lane takes
+a new tag in every cycle the egress takes its abort, so a full table still
+drains at two aborts per cycle. A piece that ends on the service path in the
+meantime waits until its bank has no abort candidate left. In a stream of
+64-byte reads, which issue about two pieces in three cycles, each bank is
+written in about one cycle in three, and the service loses a cycle only when
+its tag falls in the bank being written.
 
 Completion checks
 -----------------

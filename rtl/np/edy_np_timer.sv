@@ -35,7 +35,19 @@ module edy_np_timer #(
     end
   end
 
-  // One age tick per timeout/8, that is per timeout_us eighths of a microsecond
+  // One age tick per timeout/8, that is per timeout_us eighths of a microsecond. The
+  // count moves only on eighth ticks, at least 66 cycles apart, so its compare is made a
+  // cycle ahead in a register of its own.
+  logic eighth_wrap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eighth_wrap_q <= 1'b0;
+    end else begin
+      eighth_wrap_q <= (eighth_count_q + 16'd1 >= timeout_eighths);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eighth_count_q <= '0;
@@ -43,7 +55,7 @@ module edy_np_timer #(
     end else begin
       age_tick_q <= 1'b0;
       if (eighth_tick) begin
-        if (eighth_count_q + 16'd1 >= timeout_eighths) begin
+        if (eighth_wrap_q) begin
           eighth_count_q <= '0;
           age_tick_q     <= 1'b1;
         end else begin
