@@ -108,19 +108,22 @@ or a write in a cycle, so we bank the RAM by the lowest tag bit. Abort lane
 alone, and the service reads whichever bank its tag falls in. Each bank serves
 one access per cycle in this order:
 
-1. the write of a newly issued piece,
+1. a retried write,
 2. the read of the abort lane of that bank,
-3. the read of the service.
+3. the read of the service,
+4. the write of a newly issued piece.
 
-The record is written from a register the cycle after its piece issues, so the
-RAM pins start from flops. This is safe because no stage can want a tag that
-early. A tag becomes a candidate of a picker only once it has landed or ended,
-and the earliest end is a far side going down in the cycle after the issue.
-The tag state takes that a cycle later, and the picker registers its
-summaries, so the first read of a new tag comes three cycles after its issue,
-two cycles after its write. A request that the splitter answers without a tag
-never touches the RAM, because its abort carries the record from the
-splitter's own registers.
+The record of a new piece is written from a register in the cycle after the
+piece issues, so the RAM pins start from flops. If a read wants that bank in
+that cycle, the record moves to a retry register and is written in the next
+cycle ahead of every read. Each write is therefore done at most two cycles
+after the issue, and this is early enough because no stage can take a tag
+before the third cycle after its issue. A tag becomes a candidate of a picker
+only once it has landed or ended, and the earliest end is a far side going down
+in the cycle after the issue. The tag state takes that a cycle later, and the
+picker registers its summaries before it offers the tag. A request that the
+splitter answers without a tag never touches the RAM, because its abort
+carries the record from the splitter's own registers.
 
 A stage reads its picker's candidate in every cycle its bank is free, whether
 or not it can take the candidate then, so the bank address never waits for the
@@ -128,17 +131,20 @@ rewriter's ready. A stage takes a tag only in a cycle its read is granted. The
 data arrives in the next cycle, when the stage uses it directly and also keeps
 a copy in a register of its own for the cycles it waits for the rewriter or the
 egress. No stage reads its tag twice, and no stage can act on another tag's
-data. An abort lane that the egress held back in the previous cycle stops
+data. The bound checker ``edy_np_record_chk`` keeps its own copy of every
+record as its piece issued, compares it with the record that each stage uses,
+and checks that a bank never gets two accesses in a cycle. An abort lane that the egress held back in the previous cycle stops
 reading until its stage moves, because otherwise a blocked lane would keep the
 service away from its bank.
 
 For example, with the far side down and both abort lanes busy, each lane takes
 a new tag in every cycle the egress takes its abort, so a full table still
 drains at two aborts per cycle. A piece that ends on the service path in the
-meantime waits until its bank has no abort candidate left. In a stream of
-64-byte reads, which issue about two pieces in three cycles, each bank is
-written in about one cycle in three, and the service loses a cycle only when
-its tag falls in the bank being written.
+meantime waits until its bank has no abort candidate left.
+
+New records give way to reads because a stream of 64-byte reads issues about two pieces in three cycles. Had
+the writes gone first, the service would lose a cycle whenever its tag fell in
+the bank being written, which in such a stream is about one cycle in three.
 
 Completion checks
 -----------------

@@ -194,10 +194,12 @@ Each line gives the issue and its reason.
   unbuffered fan-outs, which the layout estimate closes to within a few
   picoseconds, but no layout has been made to confirm it. Two attempts each
   were made on the ordering queue and the egress.
-- The design is large: 1.41 million cells and 350,000 registers. Each request
-  path keeps about 93,000 flops, most of them the tracker's per-tag records,
-  the parked requests with their operands and the atomic engine's per-entry
-  state. Moving the fields that are only read by tag into RAM is not done.
+- The design is large: the last synthesis of the whole design gave 1.41
+  million cells and 350,000 registers, with the tracker's per-tag records still
+  in flops. The tracker now keeps the requester fields of its records in RAM,
+  and by unit synthesis a request path has about 79,000 flops, most of them the
+  atomic engine's per-entry state (25,000), the tracker's per-tag state
+  (23,000) and the parked requests with their operands (21,000).
 - Line and branch coverage is not in CI, although every unit now runs at the
   top level, and the test plan's cover points have no goal that a run checks.
   The formal proofs do not cover the invariant
@@ -231,6 +233,3 @@ Each line gives the issue and its reason.
 - Only a subset of the top-level tests runs at the ends of the parameter
   ranges (`ENDS_TESTS` in `dv/Makefile`), and the unit testbenches cover the
   tag, window, lock and memory ends of their own units.
-- The tracker (`edy_np_track`, about 1,000 lines) and the rewriter
-  (`edy_cpl_rewrite`, about 650 lines) are longer than the specification's guide of
-  about 600 lines of logic per file and are not yet split.
