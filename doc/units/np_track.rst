@@ -370,19 +370,22 @@ Results
      - 132 cycles with 256 tags, 260 cycles with 512 tags (target 400)
    * - the same with every lock entry held by an unanswered atomic and the side queue full
      - 65, 177 and 305 cycles with 32, 256 and 512 tags
-   * - synthesis of ``edy_np_path`` alone (256 tags, 32 lock entries, lock stage and atomic
-       engine included), slow corner, worst slack with ideal clocks before repair
-     - -348 ps, total -201 ns (-388 ps and -224 ns for the path before the lock stage and the
-       engine were added)
+   * - synthesis of ``edy_np_path`` alone (``make synth SYNTH_TOP=edy_np_path``, 256 tags,
+       32 lock entries, lock stage and atomic engine included), slow corner, worst slack
+       with ideal clocks before repair
+     - -388 ps, total -81 ns
    * - same run, size
-     - 357,400 cells, 92,900 flops, 26 RAM macros (193,200 cells and 44,400 flops before)
+     - 311,800 cells, 79,400 flops (23,400 of them in the tracker), 28 RAM macros
+   * - same run, layout estimate
+     - meets the clock with 19 ps to spare
 
-Runs of the same logic differ by up to 150 ps in these figures. The worst
-paths left before repair are the address pins of the bank macros (one register
-drives six macros through a small gate), the rewriter's ready into the chain-head
-update of the next piece, and ``tx_rw_abort_ready`` into the abort stages. The
-worst path of the atomic engine (-245 ps) runs from the far side's down input into
-the completion queue entries.
-The layout estimate of the same run meets the clock, so we expect buffering at
-placement to close the macro pins. A registered ready toward the tracker is the
-next step if the placed design misses.
+Runs of the same logic differ by 150 ps or more in these figures. The worst
+paths left before repair are the completion checks, from the registered slot
+header through the tag lookup into the registered events, and the address
+pins of the row banks (one register drives six macros through a small gate).
+Both are mostly unbuffered fan-out, which the layout estimate closes. If the
+placed design misses, the next step is to look the tag up from the slot header
+a cycle earlier and lay two cycles of pending events over it. With the tag
+records in flops, the same synthesis had 92,900 flops and its worst and total
+slack were -516 ps and -779 ns, most of the failing endpoints being per-tag
+flops loaded under the far side's down input.

@@ -189,7 +189,7 @@ Each line gives the issue and its reason.
 - The design misses 533 MHz in synthesis: -408 ps worst slack with ideal
   clocks before repair, -35 ps in the layout estimate. By unit synthesis
   (`make synth SYNTH_TOP=...`) the ordering queue misses by 367 ps, the
-  request path by 348 ps, the synchronization memory by 280 ps, the local
+  request path by 388 ps, the synchronization memory by 280 ps, the local
   completer by 119 ps and the egress by 87 ps. Most worst paths are
   unbuffered fan-outs, which the layout estimate closes to within a few
   picoseconds, but no layout has been made to confirm it. Two attempts each
