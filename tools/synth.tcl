@@ -16,7 +16,14 @@ foreach word [split [read $list_file] "\n"] {
   }
 }
 close $list_file
-read_rtl -top $top -ignore_assertions {*}$sources
+# Parameters of the top, as NAME=VALUE words
+set parameters {}
+if {[info exists env(SYNTH_PARAMS)]} {
+  foreach parameter $env(SYNTH_PARAMS) {
+    lappend parameters -parameter $parameter
+  }
+}
+read_rtl -top $top -ignore_assertions {*}$parameters {*}$sources
 set_thread_count $env(SYNTH_THREADS)
 set_design_rules -same_polarity
 set_reset_inputs rst_n

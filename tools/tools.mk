@@ -63,11 +63,55 @@ SYNTH_EFFORT ?= medium
 define synth_run
 	mkdir -p $(SYNTH_DIR)
 	SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' SYNTH_TOP=$(SYNTH_TOP) \
-	  SYNTH_FILES=$(DESIGN_LIST) SYNTH_SDC=$(SDC) SYNTH_OUT=$(SYNTH_DIR) \
+	  SYNTH_FILES=$(DESIGN_LIST) SYNTH_SDC=$(SDC) SYNTH_OUT=$(SYNTH_DIR) SYNTH_PARAMS='$(SYNTH_PARAMS)' \
 	  SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
 	  $(GATESYN) tools/synth.tcl 2>&1 | tee $(SYNTH_DIR)/synth.log
 	grep -h '\[FLOW-040\]' $(SYNTH_DIR)/synth.log >> $(SYNTH_DIR)/summary.txt || true
 	{ grep -ohE '^\s*fakeram7_[0-9x]+' $(SYNTH_DIR)/$(SYNTH_TOP).v || true; } | sort | uniq -c \
 	  | awk '{ print "macro " $$2 ": " $$1 }' >> $(SYNTH_DIR)/summary.txt
 	cat $(SYNTH_DIR)/summary.txt
+endef
+
+# Router
+# The stock OpenROAD flow runs with the router in OpenROAD's place. The
+# recipe sets unit_dir and macros in its shell. The hook writes the router's
+# count of open nets to opens.txt among the reports.
+LAYOUT_EXE ?= $(shell command -v $(LAYPNR))
+PNR_HOOK := $(CURDIR)/tools/pnr_final.tcl
+
+define pnr_run
+	OPENROAD_EXE=$(LAYOUT_EXE) POST_FINAL_REPORT_TCL=$(PNR_HOOK) \
+	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/$$unit_dir/flow \
+	  FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) PNR_TOP=$(PNR_TOP) \
+	  PNR_NETLIST=$(CURDIR)/$$unit_dir/synth/$(PNR_TOP).v PNR_SDC=$(CURDIR)/$(SDC) \
+	  PNR_MACROS="$$macros" > $$unit_dir/flow.log 2>&1
+endef
+
+# Equivalence of the routed netlist with the RTL
+# The reference is the RTL at the unit's parameters, with the RAM macros as
+# black boxes compared at their pins. The checker wants its inputs one
+# folder below the folder it runs in.
+define equiv_run
+	mkdir -p $$unit_dir/equiv/in
+	cp $$unit_dir/flow/results/asap7/$(PNR_TOP)/base/6_final.v $$unit_dir/equiv/in/net.v
+	cp -r $$unit_dir/synth/stages $$unit_dir/equiv/in/stages
+	$(GATESYN) ref --top $(PNR_TOP) $(addprefix -G ,$(PNR_PARAMS_$(PNR_TOP))) \
+	  $(addprefix --blackbox ,$(RAM_MACROS)) -o $$unit_dir/equiv/in/ref.v \
+	  $$(grep -v '^[-+]' $(DESIGN_LIST)) > $$unit_dir/equiv/ref.log 2>&1
+	{
+	  echo "input_paths:"
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+	  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+	  echo "verilog_design1_top: '$(PNR_TOP)'"
+	  echo "verilog_design2_top: '$(PNR_TOP)'"
+	  echo "liberty_files: [$$(printf "'%s', " $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) | sed 's/, $$//')]"
+	  echo "mode: replace"
+	  echo "golden_x: free"
+	  echo "coarse_cells: true"
+	  echo "clock: ['clk']"
+	  echo "hints: ['in/stages']"
+	  echo "budget_wall_s: $(EQUIV_BUDGET)"
+	} > $$unit_dir/equiv/job.yaml
+	(cd $$unit_dir/equiv && $(EQCHECK) --config job.yaml) > $$unit_dir/equiv.log 2>&1
 endef
