@@ -39,7 +39,7 @@ PARAMS_max := N_WIN=8 N_LUT=256 N_TAG=512 N_LOCK=64 SYNC_KIB=256
 VERILATOR_LINT := $(addprefix lint-verilator-,$(BUILDS))
 SLANG_LINT := $(addprefix lint-slang-,$(BUILDS))
 
-.PHONY: all lint test elab mutants model synth clean filelists lint-list check-tools format-check
+.PHONY: all lint test elab mutants model synth pnr pnr-unit clean filelists lint-list check-tools format-check
 .PHONY: $(VERILATOR_LINT) $(SLANG_LINT)
 
 all: lint test elab
@@ -139,5 +139,52 @@ model:
 synth: filelists
 	$(synth_run)
 
+# Layout of every unit, outside CI
+PNR_DIR := $(BUILD)/pnr
+PNR_CORES ?= $(shell nproc)
+EQUIV_BUDGET ?= 1200
+PNR_UNITS ?= edy_regfile edy_err edy_doorbell edy_rx_parse edy_lcq edy_tx_arb edy_sync_mem \
+  edy_xlate edy_ord_queue edy_np_path
+# The request path is laid out at the small end of its tag and lock ranges
+PNR_PARAMS_edy_np_path := N_TAG=32 N_LOCK=8
+
+pnr: filelists
+	status=0
+	for unit in $(PNR_UNITS); do
+	  $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$unit || status=1
+	done
+	cat $(addsuffix /result.txt,$(addprefix $(PNR_DIR)/,$(PNR_UNITS)))
+	exit $$status
+
+# Synthesis, layout, sign-off checks and equivalence of PNR_TOP
+pnr-unit: filelists
+	unit_dir=$(PNR_DIR)/$(PNR_TOP)
+	result=$$unit_dir/result.txt
+	rm -rf $$unit_dir
+	mkdir -p $$unit_dir
+	echo "$(PNR_TOP) $(PNR_PARAMS_$(PNR_TOP))" > $$result
+	if ! $(MAKE) --no-print-directory synth SYNTH_TOP=$(PNR_TOP) SYNTH_DIR=$$unit_dir/synth \
+	    SYNTH_PARAMS='$(PNR_PARAMS_$(PNR_TOP))' > $$unit_dir/synth.out 2>&1; then
+	  echo "$(PNR_TOP): synthesis FAIL" >> $$result
+	  exit 1
+	fi
+	macros=$$(awk '/^macro / { sub(":", "", $$2); print $$2 }' $$unit_dir/synth/summary.txt)
+	if ! ( $(pnr_run) ); then
+	  echo "$(PNR_TOP): layout flow FAIL, see $$unit_dir/flow.log" >> $$result
+	  cat $$result
+	  exit 1
+	fi
+	status=0
+	$(PYTHON) scripts/pnr_check.py $(PNR_TOP) $$unit_dir/flow/logs/asap7/$(PNR_TOP)/base \
+	  $$unit_dir/flow/reports/asap7/$(PNR_TOP)/base/opens.txt >> $$result || status=1
+	if ( $(equiv_run) ); then
+	  echo "$(PNR_TOP): routed netlist equal to the RTL ok" >> $$result
+	else
+	  echo "$(PNR_TOP): routed netlist equal to the RTL FAIL, see $$unit_dir/equiv.log" >> $$result
+	  status=1
+	fi
+	cat $$result
+	exit $$status
+
 clean:
-	rm -rf $(LIST_DIR) $(BUILD)/lint $(ELAB_DIR) $(BUILD)/test $(BUILD)/mutants $(BUILD)/synth
+	rm -rf $(LIST_DIR) $(BUILD)/lint $(ELAB_DIR) $(BUILD)/test $(BUILD)/mutants $(BUILD)/synth $(PNR_DIR)

@@ -1,10 +1,13 @@
 # Timing constraints of edy_ntb at 533 MHz
 # ASAP7 libraries count time in picoseconds.
 
-# Clock, with 50 ps of uncertainty for jitter and skew
+# Clock, with 50 ps of setup uncertainty for jitter and skew. Hold compares
+# launch and capture on the same edge, where period jitter does not count, so
+# hold keeps only 15 ps for skew that the tree's timing does not see.
 set clk_period 1876
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 15 [get_clocks clk]
 
 # Controller ports
 # Both controllers launch and capture on the same clock from flops next to

@@ -1,0 +1,27 @@
+# Layout of one unit on ASAP7, for the stock OpenROAD flow
+# The Makefile's pnr target sets PNR_TOP, PNR_NETLIST, PNR_SDC and PNR_MACROS.
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
+
+# Setup at the slow corner, hold at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(WC_NLDM_DFF_LIB_FILE) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(BC_NLDM_DFF_LIB_FILE) $(ADDITIONAL_LIBS)
+
+# RAM macros of the wrapper
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fakeram.*
+
+export CORE_UTILIZATION = 55
+export PLACE_DENSITY = 0.65
+
+# The reset is timed from placement on, once its buffer tree exists
+export RESET_TREE_BUILT = 1
