@@ -75,22 +75,27 @@ endef
 # Router
 # The stock OpenROAD flow runs with the router in OpenROAD's place. The
 # recipe sets unit_dir and macros in its shell. The hook writes the router's
-# count of open nets to opens.txt among the reports.
+# count of open nets to opens.txt among the reports. A hook after the
+# floorplan lets the virtual clock of the controllers' ports follow the clock
+# tree's latency, because the flow drops variables that it does not know.
 LAYOUT_EXE ?= $(shell command -v $(LAYPNR))
 PNR_HOOK := $(CURDIR)/tools/pnr_final.tcl
+PNR_ALIGN_HOOK := $(CURDIR)/tools/pnr_floorplan.tcl
 
 define pnr_run
-	OPENROAD_EXE=$(LAYOUT_EXE) POST_FINAL_REPORT_TCL=$(PNR_HOOK) \
+	OPENROAD_EXE=$(LAYOUT_EXE) POST_FLOORPLAN_TCL=$(PNR_ALIGN_HOOK) POST_FINAL_REPORT_TCL=$(PNR_HOOK) \
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/$$unit_dir/flow \
 	  FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) PNR_TOP=$(PNR_TOP) \
+	  PNR_UTILIZATION=$(or $(PNR_UTILIZATION_$(PNR_TOP)),$(PNR_UTILIZATION_DEFAULT)) \
 	  PNR_NETLIST=$(CURDIR)/$$unit_dir/synth/$(PNR_TOP).v PNR_SDC=$(CURDIR)/$(SDC) \
 	  PNR_MACROS="$$macros" > $$unit_dir/flow.log 2>&1
 endef
 
 # Equivalence of the routed netlist with the RTL
 # The reference is the RTL at the unit's parameters, with the RAM macros as
-# black boxes compared at their pins. The checker wants its inputs one
+# black boxes compared at their pins. The boxes come from the reference's own
+# list, so the macros' Liberty files stay out of the job. The checker wants its inputs one
 # folder below the folder it runs in.
 define equiv_run
 	mkdir -p $$unit_dir/equiv/in
@@ -98,14 +103,15 @@ define equiv_run
 	cp -r $$unit_dir/synth/stages $$unit_dir/equiv/in/stages
 	$(GATESYN) ref --top $(PNR_TOP) $(addprefix -G ,$(PNR_PARAMS_$(PNR_TOP))) \
 	  $(addprefix --blackbox ,$(RAM_MACROS)) -o $$unit_dir/equiv/in/ref.v \
-	  $$(grep -v '^[-+]' $(DESIGN_LIST)) > $$unit_dir/equiv/ref.log 2>&1
+	  $$(grep -v '^[-+]' $(DESIGN_LIST)) $$(grep -v '^[-+]' $(MODEL_LIST)) \
+	  > $$unit_dir/equiv/ref.log 2>&1
 	{
 	  echo "input_paths:"
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"
 	  echo "verilog_design1_top: '$(PNR_TOP)'"
 	  echo "verilog_design2_top: '$(PNR_TOP)'"
-	  echo "liberty_files: [$$(printf "'%s', " $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) | sed 's/, $$//')]"
+	  echo "liberty_files: [$$(printf "'%s', " $(SYNTH_CELL_LIBS) | sed 's/, $$//')]"
 	  echo "mode: replace"
 	  echo "golden_x: free"
 	  echo "coarse_cells: true"
