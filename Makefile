@@ -147,6 +147,14 @@ PNR_UNITS ?= edy_regfile edy_err edy_doorbell edy_rx_parse edy_lcq edy_tx_arb ed
   edy_xlate edy_ord_queue edy_np_path
 # The request path is laid out at the small end of its tag and lock ranges
 PNR_PARAMS_edy_np_path := N_TAG=32 N_LOCK=8
+# Core utilization in percent. The register file, the parser and the egress
+# need their die for their ports, and macros need room for their halos.
+PNR_UTILIZATION_DEFAULT := 55
+PNR_UTILIZATION_edy_regfile := 12
+PNR_UTILIZATION_edy_rx_parse := 35
+PNR_UTILIZATION_edy_tx_arb := 25
+PNR_UTILIZATION_edy_sync_mem := 35
+PNR_UTILIZATION_edy_ord_queue := 40
 
 pnr: filelists
 	status=0
@@ -168,7 +176,7 @@ pnr-unit: filelists
 	  echo "$(PNR_TOP): synthesis FAIL" >> $$result
 	  exit 1
 	fi
-	macros=$$(awk '/^macro / { sub(":", "", $$2); print $$2 }' $$unit_dir/synth/summary.txt)
+	macros=$$(awk '/^macro / { sub(":", "", $$2); print $$2 }' $$unit_dir/synth/summary.txt | tr '\n' ' ')
 	if ! ( $(pnr_run) ); then
 	  echo "$(PNR_TOP): layout flow FAIL, see $$unit_dir/flow.log" >> $$result
 	  cat $$result

@@ -6,8 +6,14 @@
 # hold keeps only 15 ps for skew that the tree's timing does not see.
 set clk_period 1876
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty -setup 50 [get_clocks clk]
-set_clock_uncertainty -hold 15 [get_clocks clk]
+
+# The controllers' flops hang on the same clock tree as ours, so their port
+# delays refer to a virtual copy of clk that the layout gives the latency of
+# the tree. Without it every input would need the whole tree's delay in hold
+# buffers.
+create_clock -name clk_ctl -period $clk_period
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_ctl}]
+set_clock_uncertainty -hold 15 [get_clocks {clk clk_ctl}]
 
 # Controller ports
 # Both controllers launch and capture on the same clock from flops next to
@@ -16,10 +22,10 @@ set_clock_uncertainty -hold 15 [get_clocks clk]
 # and the controllers' capture flops need 20 ps of hold.
 set io_max [expr {0.3 * $clk_period}]
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min 25 -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min -20 -clock clk [all_outputs]
+set_input_delay -max $io_max -clock clk_ctl $data_inputs
+set_input_delay -min 25 -clock clk_ctl $data_inputs
+set_output_delay -max $io_max -clock clk_ctl [all_outputs]
+set_output_delay -min -20 -clock clk_ctl [all_outputs]
 
 # Reset
 # The reset net is buffered at placement. Until then we time data pins only,

@@ -20,7 +20,7 @@ export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fakeram.*
 
-export CORE_UTILIZATION = 55
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = 0.65
 
 # The reset is timed from placement on, once its buffer tree exists
