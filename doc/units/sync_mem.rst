@@ -37,29 +37,48 @@ pipeline equal to a memory that executes accesses one at a time in grant order:
   the RAM data, when both are the same word. A read-modify-write granted in the cycle after another
   one to the same word reads the RAM before that write lands, and this bypass gives it the new
   value.
-* A full write waits while a read-modify-write of its word sits in the data stage, because that
-  write-back would otherwise land on top of it one cycle later.
+* A full write waits while a read-modify-write sits in the data stage, because a write-back of its
+  word would otherwise land on top of it one cycle later.
 
 A stream of FetchAdds to one word from any mix of ports is granted two in a row, then the bank is
 busy with their two write-backs, so two complete every four cycles. The second of each pair
 always takes its old value from the bypass.
 
+The bank applies the second rule to every word, not only to the word of the read-modify-write,
+because the row compare sat on the grant path ahead of the RAM pins. A held full write loses one
+cycle at most, since the next cycle belongs to the write-back and grants nothing anyway. The bank
+then behaves as if the write's port had raised valid one cycle later, which the protocol model
+already covers, so the model was not run again for this change.
+
 For timing the ALU has the write-back stage to itself. Its 64-bit add or 128-bit compare starts from
-flops, and only the bypass and byte-merge multiplexers follow it before the data-stage flops. An
-AtomicOp is carried with its operand at bit 0 and a lane (address bits 3 to 2), and the ALU result
-is shifted back into place in the word. A CAS that fails writes its old word back unchanged.
+flops, and the add takes the upper half both ways and picks one by the carry of the lower half. An
+AtomicOp is carried with its operand at bit 0 and a lane (address bits 3 to 2). The data stage
+decodes, into flops for the write-back stage, which result dword each dword of the word takes, so
+the result goes back into place through one AND-OR instead of a shift by the lane. For the same
+reason the data stage aligns a bypassed word straight from the ALU result, with these selects
+moved by its own lane, and only the bypass multiplexer follows. A CAS that fails writes nothing in
+its write-back cycle and is not bypassed, because the RAM still holds the word it read. Its compare
+therefore only gates the RAM write enable and the bypass, and never selects result bits.
+
+The RAM port is driven by its own copies of the arbiter decision: the granted port in binary, and
+the winner between the two posted ports for the write data. Each may differ from the one-hot grant
+where the RAM ignores it, so synthesis keeps them apart, and the fan-out of the grant over the
+whole request stays off the RAM pins. Each port's request states up front whether its word is needed and
+whether all 16 bytes are written, so the arbiter starts from flops.
 
 Ports
 -----
 
-The posted port (``edy_sync_post_port``) takes one row per cycle from the FIFO head into a two-row
-buffer (``edy_sync_queue2``, whose front entry sits in its own register so that the bank requests
-leave flops). It works out the byte enables of the row from the header: the first dword of the write
-uses First DW BE, the last one Last DW BE, and dwords outside the write are off. Each word of the
-front row with an enabled byte is offered to its bank, as a full write when all 16 bytes are on
-and as a partial write otherwise. The row leaves the buffer when its last word is granted. When
-that row is the last of its write, the port reports the write performed in the next cycle
-(``sync_split_done``).
+The posted port (``edy_sync_post_port``) takes one row per cycle from the FIFO head into an input
+register, and from there into a two-row buffer (``edy_sync_queue2``, whose front entry sits in its
+own register so that the bank requests leave flops). The input register keeps the FIFO head away
+from the byte-enable logic. It takes a row whenever it is empty or can pass its row on, so rows
+still move at one per cycle, and a row reaches the buffer one cycle after it was popped. The port
+works out the byte enables of the row between the two: the first dword of the write uses First DW
+BE, the last one Last DW BE, and dwords outside the write are off. Each word of the front row with
+an enabled byte is offered to its bank, as a full write when all 16 bytes are on and as a partial
+write otherwise. The row leaves the buffer when its last word is granted. When that row is the last
+of its write, the port reports the write performed in the next cycle (``sync_split_done``).
 
 The non-posted port (``edy_sync_np_port``) holds two accesses from the local completer. A read
 names a row and a mask of its words, and an AtomicOp names one word with its operation, size, lane
@@ -195,16 +214,19 @@ FetchAdds to one word, both sides               600 in 1201 cycles, 2.00 per Fet
 Synthesis of each unit alone at the default size (``make synth SYNTH_TOP=...``), with the
 controller port delays of the block's constraints on the unit's ports:
 
-================  ==============  =================  ==========================================
-Unit              Cells           Worst slack, ps    Worst slack with the layout estimate, ps
-================  ==============  =================  ==========================================
-``edy_sync_mem``  31,421          -280               +3
-``edy_lcq``       18,440          -119               +4
-================  ==============  =================  ==========================================
+================  ======  =========  =================  ==========================================
+Unit              Cells   Registers  Worst slack, ps    Worst slack with the layout estimate, ps
+================  ======  =========  =================  ==========================================
+``edy_sync_mem``  33,841  9,044      -59                +6
+``edy_lcq``       18,440  5,476      -119               +4
+================  ======  =========  =================  ==========================================
 
 The first slack is taken with ideal clocks and wires before any repair, and the second from the
-synthesis estimate of the placed design. The memory's latest path is the ALU loop from the
-write-back stage through the bypass into the data-stage flops. Its worst path before repair runs
-from a posted port's front row through the full-write hold and the arbiter into a RAM macro
-address. The local completer's latest path runs from the walker state through the pop of its
-request queue. Nothing was placed or routed.
+synthesis estimate of the placed design. Every failing path of the memory starts at the write-back
+stage and runs through the ALU add into the RAM write data, the data-stage flops or the gathered
+row of a non-posted port. Synthesis builds the add as a chain of adder cells that just meets its
+own layout estimate, so runs of nearly the same logic move this slack by some 100 ps either
+way. The arbiter paths into the RAM pins met in the last run. The input registers of the posted
+ports and the lane selects take the memory from 8,256 to 9,044 registers. The local completer's
+latest path runs from the walker state through the pop of its request queue. Nothing was placed
+or routed.

@@ -17,7 +17,9 @@ module edy_sync_bank_chk
     input logic           [SYNC_WORD_W-1:0] word_d,
     input logic                             valid_w,
     input logic           [ SYNC_ROW_W-1:0] row_w,
-    input logic           [SYNC_WORD_W-1:0] new_w
+    input logic           [SYNC_WORD_W-1:0] new_w,
+    input logic                             write_w,
+    input logic           [SYNC_WORD_W-1:0] old_w
 );
 
   localparam int unsigned MAX_WAIT = 24;
@@ -49,11 +51,12 @@ module edy_sync_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (bank_port_grant != '0) && granted_kind == SYNC_WRITE_FULL && rmw_d |-> granted_row != row_d);
 
-  // Data stage takes the word being written back
+  // Data stage takes the word being written back, or the old word where a
+  // failed CAS writes nothing
   a_bypass :
   assert property (@(posedge clk) disable iff (!rst_n)
     valid_d && kind_d != SYNC_WRITE_FULL && valid_w && row_w == row_d |->
-      word_d == new_w);
+      word_d == (write_w ? new_w : old_w));
 
   for (genvar p = 0; p < SYNC_N_PORT; p++) begin : g_port
     a_request_held :
@@ -90,6 +93,8 @@ bind edy_sync_bank edy_sync_bank_chk u_edy_sync_bank_chk (
     .word_d         (word_d),
     .valid_w        (valid_w),
     .row_w          (row_w),
-    .new_w          (new_w)
+    .new_w          (new_w),
+    .write_w        (write_w),
+    .old_w          (word_w)
 );
 // verilator lint_on SYNCASYNCNET

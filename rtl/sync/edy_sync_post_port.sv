@@ -1,8 +1,9 @@
 // Posted port of one side. Rows of a local write are taken from the local
-// posted FIFO head one per cycle into a two-row buffer, with the byte enables
-// worked out from the header, and each word of the front row is offered to its
-// bank until granted. A write counts as performed once the last bank write of
-// its last row is granted, and we report it in the following cycle.
+// posted FIFO head one per cycle into an input register, then into a two-row
+// buffer with the byte enables worked out from the header, and each word of
+// the front row is offered to its bank until granted. A write counts as
+// performed once the last bank write of its last row is granted, and we
+// report it in the following cycle.
 module edy_sync_post_port
   import edy_pkg::*;
   import edy_sync_pkg::*;
@@ -26,64 +27,111 @@ module edy_sync_post_port
   localparam int unsigned DW_PER_ROW = ROW_BYTES / 4;
 
   typedef struct packed {
-    logic [SYNC_ROW_W-1:0] row;
-    logic [ROW_BYTES-1:0]  byte_en;
+    logic [SYNC_ROW_W-1:0]  row;
+    logic [ROW_BYTES-1:0]   byte_en;
+    logic [SYNC_N_BANK-1:0] word_need;
+    logic [SYNC_N_BANK-1:0] word_full;
+    row_t                   data;
+    logic                   last;
+  } post_row_t;
+
+  // Input register, with only the header fields that the byte enables need
+  typedef struct packed {
+    logic [SYNC_ROW_W-1:0] base_row;
+    logic [3:0]            start_dw;
+    logic [3:0]            end_dw;
+    logic                  single;
+    logic [3:0]            first_be;
+    logic [3:0]            last_be;
     row_t                  data;
     logic                  last;
-  } post_row_t;
+  } post_in_t;
 
   tlp_hdr_t                    hdr;
   logic      [           10:0] len_dw;
-  logic      [           10:0] end_abs_dw;
-  logic      [            3:0] start_dw;
   logic      [            3:0] end_dw;
+  logic                        take;
+  logic                        in_ready;
+  logic                        in_valid_q;
+  post_in_t                    in_next;
+  post_in_t                    in_q;
+  logic                        push;
   logic                        open_q;
   logic      [ SYNC_ROW_W-1:0] next_row_q;
-  logic                        take;
-  post_row_t                   take_row;
+  post_row_t                   push_row;
   post_row_t                   head;
   logic                        buffer_full;
   logic                        buffer_empty;
-  logic      [SYNC_N_BANK-1:0] need;
   logic      [SYNC_N_BANK-1:0] done_q;
   logic      [SYNC_N_BANK-1:0] done_now;
   logic                        complete;
 
   assign hdr = split_sync_post.hdr;
   assign len_dw = length_dw(hdr.length);
-  assign start_dw = hdr.addr[5:2];
-  assign end_abs_dw = 11'(start_dw) + len_dw - 11'd1;
-  assign end_dw = end_abs_dw[3:0];
+  assign end_dw = hdr.addr[5:2] + len_dw[3:0] - 4'd1;
 
-  // Take row 0 of the head
-  assign take = split_sync_valid && !buffer_full;
+  // Input register
+  // The row is loaded whenever the register can take one and qualified by
+  // in_valid_q, so the late FIFO valid drives no data enables.
+  assign in_ready = !in_valid_q || !buffer_full;
+  assign take = split_sync_valid && in_ready;
   assign sync_split_pop = take;
+
+  always_comb begin
+    in_next.base_row = SYNC_ROW_W'(hdr.addr[SYNC_ADDR_W-1:6]);
+    in_next.start_dw = hdr.addr[5:2];
+    in_next.end_dw = end_dw;
+    in_next.single = (len_dw == 11'd1);
+    in_next.first_be = hdr.first_be;
+    in_next.last_be = hdr.last_be;
+    in_next.data = split_sync_row;
+    in_next.last = split_sync_last;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q <= 1'b0;
-    end else if (take) begin
-      open_q <= !split_sync_last;
+      in_valid_q <= 1'b0;
+    end else if (in_ready) begin
+      in_valid_q <= split_sync_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take) next_row_q <= take_row.row + SYNC_ROW_W'(1);
+    if (in_ready) in_q <= in_next;
+  end
+
+  // Into the buffer
+  assign push = in_valid_q && !buffer_full;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else if (push) begin
+      open_q <= !in_q.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) next_row_q <= push_row.row + SYNC_ROW_W'(1);
   end
 
   // Byte enables of the row from its place in the write
   always_comb begin
-    take_row.row  = open_q ? next_row_q : SYNC_ROW_W'(hdr.addr[SYNC_ADDR_W-1:6]);
-    take_row.data = split_sync_row;
-    take_row.last = split_sync_last;
+    push_row.row  = open_q ? next_row_q : in_q.base_row;
+    push_row.data = in_q.data;
+    push_row.last = in_q.last;
     for (int d = 0; d < DW_PER_ROW; d++) begin
       logic [3:0] dword_be;
       logic       in_write;
-      in_write = (open_q || 4'(d) >= start_dw) && (!split_sync_last || 4'(d) <= end_dw);
+      in_write = (open_q || 4'(d) >= in_q.start_dw) && (!in_q.last || 4'(d) <= in_q.end_dw);
       dword_be = 4'hF;
-      if (split_sync_last && 4'(d) == end_dw && len_dw != 11'd1) dword_be = hdr.last_be;
-      if (!open_q && 4'(d) == start_dw) dword_be = hdr.first_be;
-      take_row.byte_en[4*d+:4] = in_write ? dword_be : 4'h0;
+      if (in_q.last && 4'(d) == in_q.end_dw && !in_q.single) dword_be = in_q.last_be;
+      if (!open_q && 4'(d) == in_q.start_dw) dword_be = in_q.first_be;
+      push_row.byte_en[4*d+:4] = in_write ? dword_be : 4'h0;
+    end
+    for (int b = 0; b < SYNC_N_BANK; b++) begin
+      push_row.word_need[b] = (push_row.byte_en[SYNC_WORD_BYTES*b+:SYNC_WORD_BYTES] != '0);
+      push_row.word_full[b] = (&push_row.byte_en[SYNC_WORD_BYTES*b+:SYNC_WORD_BYTES]);
     end
   end
 
@@ -92,8 +140,8 @@ module edy_sync_post_port
   ) u_buffer (
       .clk        (clk),
       .rst_n      (rst_n),
-      .queue_push (take),
-      .queue_wdata(take_row),
+      .queue_push (push),
+      .queue_wdata(push_row),
       .queue_pop  (complete),
       .queue_full (buffer_full),
       .queue_empty(buffer_empty),
@@ -103,20 +151,17 @@ module edy_sync_post_port
   // Words of the front row toward their banks
   always_comb begin
     for (int b = 0; b < SYNC_N_BANK; b++) begin
-      logic [SYNC_WORD_BYTES-1:0] word_en;
-      word_en = head.byte_en[SYNC_WORD_BYTES*b+:SYNC_WORD_BYTES];
-      need[b] = (word_en != '0);
-      port_bank_valid[b] = !buffer_empty && need[b] && !done_q[b];
+      port_bank_valid[b] = !buffer_empty && head.word_need[b] && !done_q[b];
       port_bank_req[b] = '0;
-      port_bank_req[b].kind = (&word_en) ? SYNC_WRITE_FULL : SYNC_WRITE_PART;
+      port_bank_req[b].kind = head.word_full[b] ? SYNC_WRITE_FULL : SYNC_WRITE_PART;
       port_bank_req[b].row = head.row;
-      port_bank_req[b].byte_en = word_en;
+      port_bank_req[b].byte_en = head.byte_en[SYNC_WORD_BYTES*b+:SYNC_WORD_BYTES];
       port_bank_req[b].data = head.data[SYNC_WORD_W*b+:SYNC_WORD_W];
     end
   end
 
   assign done_now = done_q | bank_port_grant;
-  assign complete = !buffer_empty && ((done_now & need) == need);
+  assign complete = !buffer_empty && ((done_now & head.word_need) == head.word_need);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,7 +176,6 @@ module edy_sync_post_port
 
   logic unused_inputs;
   assign unused_inputs = ^{
-    end_abs_dw[10:4],
     split_sync_post.dest,
     hdr.addr[63:SYNC_ADDR_W],
     hdr.addr[1:0],

@@ -28,11 +28,12 @@ def value_and_unknown(signal):
 
 
 class PostRow:
-    def __init__(self, row, value, enables, last):
+    def __init__(self, row, value, enables, last, ready):
         self.row = row
         self.value = value
         self.enables = enables
         self.last = last
+        self.ready = ready
         self.need = {b for b in range(N_BANK) if any(enables[16 * b:16 * b + 16])}
         self.granted = set()
 
@@ -161,7 +162,7 @@ class SyncBench:
                     self.apply_grant(bank, port)
         for side in range(2):
             buffer = self.post_buffer[side]
-            if buffer and buffer[0].granted >= buffer[0].need:
+            if buffer and buffer[0].granted >= buffer[0].need and now >= buffer[0].ready:
                 row = buffer.popleft()
                 if row.last:
                     self.done_expect[side].append(now + 1)
@@ -203,7 +204,8 @@ class SyncBench:
                     position = row * ROW_BYTES + offset - start
                     row_enables.append(0 <= position < len(enables) and enables[position])
                 last = index == len(rows) - 1
-                self.post_buffer[side].append(PostRow(row, value, row_enables, last))
+                # A row passes the port's input register, so it is offered two cycles after its pop
+                self.post_buffer[side].append(PostRow(row, value, row_enables, last, now + 2))
                 if bool(head_ready >> side & 1) != last:
                     self.errors.append(f"cycle {now}: side {side} header pop {head_ready >> side & 1}, last {last}")
                 if last:
