@@ -127,9 +127,10 @@ completion room, on the egress.
 Local completer
 ---------------
 
-``edy_lcq`` takes one request per cycle from the local non-posted queue, classifies it and keeps
-two classified requests. It registers the Max_Payload_Size and RCB of its side, so a change of
-either applies from the cycle after. A walker then makes one step per cycle:
+``edy_lcq`` takes one request per cycle from the local non-posted queue into an input register,
+classifies it in the next cycle and keeps two classified requests. It registers the Max_Payload_Size
+and RCB of its side, so a change of either applies from the cycle after. A walker then makes one
+step per cycle:
 
 * a reject (Unsupported Request or Completer Abort) makes its data-less completion;
 * a register read is sent to the register file and makes its completion;
@@ -141,7 +142,10 @@ either applies from the cycle after. A walker then makes one step per cycle:
 A memory read is split into pieces that end on the requester side's Read Completion Boundary (64
 bytes, or 128 with ``rcb_128``) and carry at most its Max_Payload_Size. The first piece runs from
 the start of the read to the last RCB boundary within one Max_Payload_Size of it, and every later
-piece is one Max_Payload_Size long, so all inner boundaries fall on rows. For example, a 300-byte
+piece is one Max_Payload_Size long, so all inner boundaries fall on rows. Classification works out
+the length of the first piece, and each step keeps the dwords and bytes left from the next row in
+flops, so a step takes a piece's length and byte count without an add, compare and subtract in a
+row. For example, a 300-byte
 read at 0x1030 with a Max_Payload_Size of 128 bytes and a 64-byte RCB gives pieces of 80, 128 and 92
 bytes, with byte counts 300, 220 and 92 and lower addresses 0x30, 0x00 and 0x00.
 
@@ -218,7 +222,7 @@ controller port delays of the block's constraints on the unit's ports:
 Unit              Cells   Registers  Worst slack, ps    Worst slack with the layout estimate, ps
 ================  ======  =========  =================  ==========================================
 ``edy_sync_mem``  33,841  9,044      -59                +6
-``edy_lcq``       18,440  5,476      -119               +4
+``edy_lcq``       19,841  5,849      +28                +10
 ================  ======  =========  =================  ==========================================
 
 The first slack is taken with ideal clocks and wires before any repair, and the second from the
@@ -227,6 +231,5 @@ stage and runs through the ALU add into the RAM write data, the data-stage flops
 row of a non-posted port. Synthesis builds the add as a chain of adder cells that just meets its
 own layout estimate, so runs of nearly the same logic move this slack by some 100 ps either
 way. The arbiter paths into the RAM pins met in the last run. The input registers of the posted
-ports and the lane selects take the memory from 8,256 to 9,044 registers. The local completer's
-latest path runs from the walker state through the pop of its request queue. Nothing was placed
-or routed.
+ports and the lane selects take the memory from 8,256 to 9,044 registers, and the input register
+of the local completer takes it from 5,476 to 5,849. Nothing was placed or routed.

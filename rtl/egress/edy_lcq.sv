@@ -59,7 +59,8 @@ module edy_lcq
     logic [10:0]           start_dw;
     logic [10:0]           end_dw;
     logic [12:0]           end_byte;
-    logic [11:0]           first_boundary_dw;
+    logic [PAGE_ROW_W:0]   first_boundary_row;
+    logic [10:0]           first_len_dw;
     logic [PAGE_ROW_W-1:0] last_row;
     logic [1:0]            first_word;
     logic [1:0]            last_word;
@@ -76,20 +77,59 @@ module edy_lcq
     end
   end
 
-  // Classification
-  tlp_hdr_t        req;
-  logic     [10:0] req_dw;
-  logic     [ 1:0] first_skip;
-  logic     [12:0] req_bytes;
-  logic     [10:0] mps_dw;
-  logic     [10:0] rcb_dw;
-  logic            is_atomic;
-  logic     [ 3:0] atomic_dw;
-  cmd_t            cmd_in;
+  // Input register
+  // The request is loaded whenever the register can take one and qualified
+  // by np_valid_q, so the late valid of the ordering queue drives no data
+  // enables, and classification starts from flops.
+  logic    np_ready;
+  logic    np_valid_q;
+  np_req_t np_q;
+  logic    cmd_full;
 
-  assign req = oq_lcq_np.hdr;
+  assign np_ready = !np_valid_q || !cmd_full;
+  assign lcq_oq_np_ready = running && np_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      np_valid_q <= 1'b0;
+    end else if (np_ready) begin
+      np_valid_q <= oq_lcq_np_valid && running;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (np_ready) np_q <= oq_lcq_np;
+  end
+
+  // Classification
+  tlp_hdr_t                   req;
+  logic     [           10:0] req_dw;
+  logic     [            1:0] first_skip;
+  logic     [            1:0] end_skip;
+  logic     [           12:0] req_bytes;
+  logic     [           10:0] mps_dw;
+  logic     [           10:0] rcb_dw;
+  logic                       is_atomic;
+  logic     [            3:0] atomic_dw;
+  logic     [           10:0] first_span_dw;
+  logic     [SYNC_WORD_W-1:0] cas_operand;
+  cmd_t                       cmd_in;
+
+  assign req = np_q.hdr;
   assign req_dw = length_dw(req.length);
   assign first_skip = first_byte_offset(req.first_be);
+
+  // Bytes left off after the last enabled byte, so that the end of a read
+  // takes one add from its length instead of the byte count and a second add
+  always_comb begin
+    logic [3:1] end_be;
+    end_be = (req_dw == 11'd1) ? req.first_be[3:1] : req.last_be[3:1];
+    if (end_be[3]) end_skip = 2'd0;
+    else if (end_be[2]) end_skip = 2'd1;
+    else if (end_be[1]) end_skip = 2'd2;
+    else end_skip = 2'd3;
+  end
+
   assign req_bytes = read_byte_count(req_dw, req.first_be, req.last_be);
 
   // The payload and completion boundary sizes are registered, because the
@@ -104,18 +144,33 @@ module edy_lcq
     end
   end
 
-  assign is_atomic = (oq_lcq_np.kind == KIND_FETCHADD) || (oq_lcq_np.kind == KIND_SWAP) ||
-      (oq_lcq_np.kind == KIND_CAS);
-  assign atomic_dw = (oq_lcq_np.kind == KIND_CAS) ? req_dw[4:1] : req_dw[3:0];
+  assign is_atomic = (np_q.kind == KIND_FETCHADD) || (np_q.kind == KIND_SWAP) ||
+      (np_q.kind == KIND_CAS);
+  assign atomic_dw = (np_q.kind == KIND_CAS) ? req_dw[4:1] : req_dw[3:0];
+
+  // The swap value of a CAS by its length alone, so that the request kind
+  // only drives the last select of the operand
+  always_comb begin
+    case (req_dw[4:1])
+      4'd1: cas_operand = SYNC_WORD_W'(np_q.operand[63:32]);
+      4'd2: cas_operand = SYNC_WORD_W'(np_q.operand[127:64]);
+      default: cas_operand = np_q.operand[255:128];
+    endcase
+  end
+
+  // The first piece of a read runs to the RCB boundary at or below one
+  // Max_Payload_Size past its start, and Max_Payload_Size is a multiple of
+  // the RCB
+  assign first_span_dw = mps_dw - (11'(req.addr[11:2]) & (rcb_dw - 11'd1));
 
   always_comb begin
     logic [10:0] last_dw;
     cmd_in = '0;
-    if (oq_lcq_np.dest == DEST_REG && oq_lcq_np.kind == KIND_MRD) begin
+    if (np_q.dest == DEST_REG && np_q.kind == KIND_MRD) begin
       cmd_in.cls = CMD_REG_READ;
-    end else if (oq_lcq_np.dest == DEST_SYNC && oq_lcq_np.kind == KIND_MRD) begin
+    end else if (np_q.dest == DEST_SYNC && np_q.kind == KIND_MRD) begin
       cmd_in.cls = CMD_READ;
-    end else if (oq_lcq_np.dest == DEST_SYNC && is_atomic) begin
+    end else if (np_q.dest == DEST_SYNC && is_atomic) begin
       cmd_in.cls = CMD_ATOMIC;
     end else begin
       cmd_in.cls = CMD_REJECT;
@@ -133,8 +188,8 @@ module edy_lcq
     case (cmd_in.cls)
       CMD_REJECT: begin
         cmd_in.cpl.fmt = FMT_3DW_NODATA;
-        cmd_in.cpl.cpl_status = (oq_lcq_np.dest == DEST_REJECT) ? oq_lcq_np.rej_status : CPL_UR;
-        if (oq_lcq_np.kind == KIND_MRD) begin
+        cmd_in.cpl.cpl_status = (np_q.dest == DEST_REJECT) ? np_q.rej_status : CPL_UR;
+        if (np_q.kind == KIND_MRD) begin
           cmd_in.cpl.byte_count = 12'(req_bytes);
           cmd_in.cpl.addr[6:0]  = {req.addr[6:2], first_skip};
         end else begin
@@ -166,7 +221,7 @@ module edy_lcq
     cmd_in.access.bank_mask = SYNC_N_BANK'(1) << req.addr[5:4];
     cmd_in.access.atomic = 1'b1;
     cmd_in.access.lane = req.addr[3:2];
-    case (oq_lcq_np.kind)
+    case (np_q.kind)
       KIND_SWAP: cmd_in.access.op = ATOMIC_SWAP;
       KIND_CAS:  cmd_in.access.op = ATOMIC_CAS;
       default:   cmd_in.access.op = ATOMIC_FETCHADD;
@@ -176,23 +231,21 @@ module edy_lcq
       4'd2: cmd_in.access.size = ATOMIC_64;
       default: cmd_in.access.size = ATOMIC_128;
     endcase
-    if (oq_lcq_np.kind == KIND_CAS) begin
-      cmd_in.access.compare = oq_lcq_np.operand[SYNC_WORD_W-1:0];
-      case (cmd_in.access.size)
-        ATOMIC_32: cmd_in.access.operand = SYNC_WORD_W'(oq_lcq_np.operand[63:32]);
-        ATOMIC_64: cmd_in.access.operand = SYNC_WORD_W'(oq_lcq_np.operand[127:64]);
-        default:   cmd_in.access.operand = oq_lcq_np.operand[255:128];
-      endcase
+    if (np_q.kind == KIND_CAS) begin
+      cmd_in.access.compare = np_q.operand[SYNC_WORD_W-1:0];
+      cmd_in.access.operand = cas_operand;
     end else begin
-      cmd_in.access.operand = oq_lcq_np.operand[SYNC_WORD_W-1:0];
+      cmd_in.access.operand = np_q.operand[SYNC_WORD_W-1:0];
     end
 
     // Memory read span in dwords of its 4 KiB page
     last_dw = 11'(req.addr[11:2]) + req_dw - 11'd1;
     cmd_in.start_dw = 11'(req.addr[11:2]);
     cmd_in.end_dw = last_dw + 11'd1;
-    cmd_in.end_byte = {1'b0, req.addr[11:2], first_skip} + req_bytes;
-    cmd_in.first_boundary_dw = (12'(req.addr[11:2]) + 12'(mps_dw)) & ~(12'(rcb_dw) - 12'd1);
+    cmd_in.end_byte = {cmd_in.end_dw, 2'b00} - 13'(end_skip);
+    cmd_in.first_boundary_row = (PAGE_ROW_W + 1)'((12'(req.addr[11:2]) + 12'(mps_dw)) >> 4) &
+        ~(PAGE_ROW_W + 1)'((rcb_dw - 11'd1) >> 4);
+    cmd_in.first_len_dw = (req_dw < first_span_dw) ? req_dw : first_span_dw;
     cmd_in.last_row = last_dw[9:4];
     cmd_in.first_word = req.addr[5:4];
     cmd_in.last_word = last_dw[3:2];
@@ -202,11 +255,9 @@ module edy_lcq
   cmd_t cmd;
   logic cmd_push;
   logic cmd_pop;
-  logic cmd_full;
   logic cmd_empty;
 
-  assign lcq_oq_np_ready = running && !cmd_full;
-  assign cmd_push = oq_lcq_np_valid && lcq_oq_np_ready;
+  assign cmd_push = np_valid_q && !cmd_full;
 
   edy_sync_queue2 #(
       .WIDTH($bits(cmd_t))
@@ -242,22 +293,27 @@ module edy_lcq
     end
   end
 
-  // Piece of a memory read starting at this row
-  logic [10:0] piece_start_dw;
-  logic [11:0] piece_boundary_dw;
-  logic [11:0] piece_end_dw;
+  // Piece of a memory read starting at this row. Past the first step, the
+  // dwords and bytes left from the next row are kept in flops, so that no
+  // add, compare and subtract follow each other in the step.
+  logic [PAGE_ROW_W:0] piece_boundary_row;
+  logic [11:0] left_dw_q;
+  logic [11:0] left_byte_q;
+  logic [10:0] next_row_dw;
   tlp_hdr_t    piece_cpl;
 
-  assign piece_start_dw = step_first ? cmd.start_dw : {1'b0, step_row, 4'd0};
-  assign piece_boundary_dw = step_first ? cmd.first_boundary_dw : 12'(piece_start_dw) + 12'(mps_dw);
-  assign piece_end_dw = (12'(cmd.end_dw) < piece_boundary_dw) ? 12'(cmd.end_dw) : piece_boundary_dw;
+  assign piece_boundary_row = step_first ? cmd.first_boundary_row :
+      {1'b0, step_row} + (PAGE_ROW_W + 1)'(mps_dw >> 4);
+  assign next_row_dw = {1'b0, step_row + PAGE_ROW_W'(1), 4'd0};
 
   always_comb begin
     piece_cpl = cmd.cpl;
-    piece_cpl.length = 10'(piece_end_dw - 12'(piece_start_dw));
-    if (!step_first) begin
-      piece_cpl.byte_count = 12'(cmd.end_byte - {piece_start_dw, 2'b00});
-      piece_cpl.addr[6:0]  = {piece_start_dw[4:0], 2'b00};
+    if (step_first) begin
+      piece_cpl.length = 10'(cmd.first_len_dw);
+    end else begin
+      piece_cpl.length = 10'((left_dw_q < 12'(mps_dw)) ? left_dw_q : 12'(mps_dw));
+      piece_cpl.byte_count = left_byte_q;
+      piece_cpl.addr[6:0] = {row_q[0], 6'd0};
     end
   end
 
@@ -294,7 +350,14 @@ module edy_lcq
 
   always_ff @(posedge clk) begin
     if (go_read_row) row_q <= step_row + PAGE_ROW_W'(1);
-    if (go_read_row && piece_start) piece_row_q <= piece_boundary_dw[10:4];
+    if (go_read_row && piece_start) piece_row_q <= piece_boundary_row;
+  end
+
+  always_ff @(posedge clk) begin
+    if (go_read_row) begin
+      left_dw_q   <= 12'(cmd.end_dw) - 12'(next_row_dw);
+      left_byte_q <= 12'(cmd.end_byte - {next_row_dw, 2'b00});
+    end
   end
 
   // Register read
@@ -418,6 +481,7 @@ module edy_lcq
 
   logic unused_inputs;
   assign unused_inputs = ^{
+    req_bytes[12],
     hdr_count,
     regs_dw_full,
     regs_dw_empty,
@@ -434,11 +498,11 @@ module edy_lcq
     req.cpl_status,
     req.bcm,
     req.byte_count,
-    oq_lcq_np.win,
-    oq_lcq_np.lut_hit,
-    oq_lcq_np.lut_idx,
-    oq_lcq_np.fabric_only,
-    oq_lcq_np.age,
+    np_q.win,
+    np_q.lut_hit,
+    np_q.lut_idx,
+    np_q.fabric_only,
+    np_q.age,
     cfg_lcq.link_up,
     cfg_lcq.bus_master_en,
     cfg_lcq.max_read_req,
