@@ -42,10 +42,12 @@ Reads
 -----
 
 The local completer has no ready, so every read is taken. Reads go out on all four buses in the
-cycle after they arrive, the answers are merged with the register file's own registers, and the
-data returns on ``regs_lcq_rd_data`` three cycles after the request, in order. The bound checker
-asserts that at most one owner answers for each dword. ``CAPS`` is built from the parameters
-(``0x3508_0708`` in the default build).
+cycle after they arrive, the answers are merged with the register file's own registers, and the data
+returns on ``regs_lcq_rd_data`` three cycles after the request, in order. The error bus has request
+flops of its own, which take the read or the error write of the cycle, so the error unit's read
+decode does not start behind the fan-out of the shared read address into the translation tables. The
+bound checker asserts that at most one owner answers for each dword. ``CAPS`` is built from the
+parameters (``0x3508_0708`` in the default build).
 
 Error unit
 ----------
@@ -184,14 +186,16 @@ Timing
 Each unit was synthesized alone (``make synth SYNTH_TOP=...``) at the ASAP7 slow corner with the
 block's constraints, where every input and output port keeps 30% of the period for the logic
 outside. The worst path of the doorbell unit runs from its register bus into the read data flops,
-and that of the register file from the local FIFO's valid into the captured bus write. Inside the
-block both inputs come straight from flops, so the real margin is larger.
+that of the register file from the local FIFO's valid into its ready, and that of the error unit
+from its register bus into the read data flops. Inside the block the buses come straight from
+flops, so the real margin is larger.
 
 =============  =======  =========  ====================  ===================================
 Unit           Cells    Registers  Worst setup slack     Estimate with the layout
 =============  =======  =========  ====================  ===================================
 edy_doorbell   13,647   3,894      +18 ps                +61 ps
-edy_regfile    2,606    416        +27 ps                +209 ps
+edy_regfile    2,720    452        +128 ps               +52 ps
+edy_err        5,797    2,045      +13 ps                +31 ps
 =============  =======  =========  ====================  ===================================
 
 ``make -C dv/unit/regs_header`` compiles ``sw/edy_ntb_regs.h`` with gcc and compares every value

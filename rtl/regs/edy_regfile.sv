@@ -141,16 +141,21 @@ module edy_regfile
     logic [REG_ADDR_W-1:0] write_addr_1;
     logic                  write_wide_1;
     logic [REG_DATA_W-1:0] write_data_1;
+    logic                  err_valid_1;
+    logic                  err_wide_1;
+    logic [REG_ADDR_W-1:0] err_addr_1;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         rd_valid_1 <= 1'b0;
+        err_valid_1 <= 1'b0;
         err_write_1 <= 1'b0;
         db_write_1 <= 1'b0;
         rd_valid_2 <= 1'b0;
         regs_oq_post_done[side] <= 1'b0;
       end else begin
         rd_valid_1 <= lcq_regs_rd_valid[side];
+        err_valid_1 <= lcq_regs_rd_valid[side] || (head_done && head_err);
         err_write_1 <= head_done && head_err;
         db_write_1 <= head_done && head_db;
         rd_valid_2 <= rd_valid_1;
@@ -173,21 +178,30 @@ module edy_regfile
       end
     end
 
-    always_comb begin
-      regs_xl_req[side]       = '0;
-      regs_xl_req[side].valid = rd_valid_1;
-      regs_xl_req[side].wide  = rd_wide_1;
-      regs_xl_req[side].addr  = rd_addr_1;
-      regs_trk_req[side]      = regs_xl_req[side];
-      regs_err_req[side]      = regs_xl_req[side];
-      regs_db_req[side]       = regs_xl_req[side];
-      if (err_write_1) begin
-        regs_err_req[side].valid = 1'b1;
-        regs_err_req[side].write = 1'b1;
-        regs_err_req[side].wide  = write_wide_1;
-        regs_err_req[side].addr  = write_addr_1;
-        regs_err_req[side].wdata = write_data_1;
+    // The error bus has request flops of its own. A read and an error-unit
+    // write never meet in one cycle, so we pick between them ahead of the
+    // flops, and the error unit's decode no longer starts behind the read
+    // address fan-out into every owner and the write select.
+    always_ff @(posedge clk) begin
+      if (lcq_regs_rd_valid[side] || oq_regs_post_valid[side]) begin
+        err_addr_1 <= lcq_regs_rd_valid[side] ? lcq_regs_rd_addr[side] :
+            head.hdr.addr[REG_ADDR_W-1:0];
+        err_wide_1 <= lcq_regs_rd_valid[side] ? lcq_regs_rd_wide[side] : head_wide;
       end
+    end
+
+    always_comb begin
+      regs_xl_req[side]        = '0;
+      regs_xl_req[side].valid  = rd_valid_1;
+      regs_xl_req[side].wide   = rd_wide_1;
+      regs_xl_req[side].addr   = rd_addr_1;
+      regs_trk_req[side]       = regs_xl_req[side];
+      regs_db_req[side]        = regs_xl_req[side];
+      regs_err_req[side].valid = err_valid_1;
+      regs_err_req[side].write = err_write_1;
+      regs_err_req[side].wide  = err_wide_1;
+      regs_err_req[side].addr  = err_addr_1;
+      regs_err_req[side].wdata = write_data_1;
       if (db_write_1) begin
         regs_db_req[side].valid = 1'b1;
         regs_db_req[side].write = 1'b1;
