@@ -59,7 +59,9 @@ take the result in the cycle after, so an event shows in ``ERR_STATUS`` and ``ER
 after it arrives. Several events of one type in one cycle add up, and a count saturates at
 2^32 - 1. A 32-bit add does not fit the clock, so each count is kept as two 16-bit halves, and the
 upper half takes the carry of the lower one a cycle later. The upper half also keeps its
-successor, so a read picks the value with a pending carry included and is exact in every cycle. Register writes from the bus are decoded in the cycle
+successor, so a read picks the value with a pending carry included and is exact in every cycle. The
+successor of that successor is added a cycle ahead, which is safe because the lower half carries at
+most once in 9,000 cycles. Register writes from the bus are decoded in the cycle
 they arrive and applied in the next.
 
 .. list-table::
@@ -195,7 +197,7 @@ Unit           Cells    Registers  Worst setup slack     Estimate with the layou
 =============  =======  =========  ====================  ===================================
 edy_doorbell   13,647   3,894      +18 ps                +61 ps
 edy_regfile    2,720    452        +128 ps               +52 ps
-edy_err        5,797    2,045      +13 ps                +31 ps
+edy_err        5,822    2,237      +60 ps                +8 ps
 =============  =======  =========  ====================  ===================================
 
 ``make -C dv/unit/regs_header`` compiles ``sw/edy_ntb_regs.h`` with gcc and compares every value

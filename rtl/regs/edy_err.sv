@@ -269,6 +269,7 @@ module edy_err
     logic [HALF_W-1:0] low_q;
     logic [HALF_W-1:0] high_q;
     logic [HALF_W-1:0] high_next_q;
+    logic [HALF_W-1:0] high_after_q;
     logic              carry_q;
     logic              saturated_q;
     logic [  HALF_W:0] low_sum;
@@ -296,8 +297,20 @@ module edy_err
         saturated_q <= overflow;
         if (carry_q) begin
           high_q      <= high_next_q;
-          high_next_q <= high_next_q + 1'b1;
+          high_next_q <= high_after_q;
         end
+      end
+    end
+
+    // The successor of high_next_q is added a cycle ahead, off the carry
+    // path, where synthesis had built the increment as a chain behind
+    // carry_q. It lags high_next_q by one cycle after each step, which is
+    // safe because the low half takes over 9,000 cycles to carry again.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        high_after_q <= HALF_W'(2);
+      end else begin
+        high_after_q <= high_next_q + HALF_W'(1);
       end
     end
 
@@ -354,8 +367,8 @@ module edy_err
   logic read_upper;
   logic log_hit;
   logic count_hit;
-  logic [31:0] low_dword;
-  logic [31:0] high_dword;
+  logic [31:0] even_dword;
+  logic [31:0] odd_dword;
   logic [REG_DATA_W-1:0] read_data;
 
   always_comb begin
@@ -373,11 +386,13 @@ module edy_err
     end
   end
 
-  // A 32-bit read of the upper dword of a pair returns it in the low half
+  // A 32-bit read of the upper dword of a pair returns it in the low half.
+  // Both dwords of the pair are picked by the pair address alone, and the
+  // access size only picks between them at the end.
   assign read_take = regs_err_req.valid && !regs_err_req.write;
   assign read_upper = regs_err_req.addr[2] && !regs_err_req.wide;
-  assign log_index = {regs_err_req.addr[LOG_INDEX_W+1:3], read_upper};
-  assign count_index = {regs_err_req.addr[COUNT_INDEX_W+1:3], read_upper};
+  assign log_index = {regs_err_req.addr[LOG_INDEX_W+1:3], 1'b0};
+  assign count_index = {regs_err_req.addr[COUNT_INDEX_W+1:3], 1'b0};
   assign log_hit = read_take &&
       (regs_err_req.addr[REG_ADDR_W-1:LOG_INDEX_W+2] == LOG_BLOCK[REG_ADDR_W-1:LOG_INDEX_W+2]);
   assign count_hit = read_take &&
@@ -385,11 +400,11 @@ module edy_err
        COUNT_BLOCK[REG_ADDR_W-1:COUNT_INDEX_W+2]);
 
   always_comb begin
-    low_dword = ({32{log_hit}} & log_value[log_index]) |
+    even_dword = ({32{log_hit}} & log_value[log_index]) |
         ({32{count_hit}} & count_value[count_index]);
-    high_dword = ({32{log_hit}} & log_value[{log_index[LOG_INDEX_W-1:1], 1'b1}]) |
+    odd_dword = ({32{log_hit}} & log_value[{log_index[LOG_INDEX_W-1:1], 1'b1}]) |
         ({32{count_hit}} & count_value[{count_index[COUNT_INDEX_W-1:1], 1'b1}]);
-    read_data = {regs_err_req.wide ? high_dword : 32'd0, low_dword};
+    read_data = {regs_err_req.wide ? odd_dword : 32'd0, read_upper ? odd_dword : even_dword};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
