@@ -42,10 +42,12 @@ Reads
 -----
 
 The local completer has no ready, so every read is taken. Reads go out on all four buses in the
-cycle after they arrive, the answers are merged with the register file's own registers, and the
-data returns on ``regs_lcq_rd_data`` three cycles after the request, in order. The bound checker
-asserts that at most one owner answers for each dword. ``CAPS`` is built from the parameters
-(``0x3508_0708`` in the default build).
+cycle after they arrive, the answers are merged with the register file's own registers, and the data
+returns on ``regs_lcq_rd_data`` three cycles after the request, in order. The error bus has request
+flops of its own, which take the read or the error write of the cycle, so the error unit's read
+decode does not start behind the fan-out of the shared read address into the translation tables. The
+bound checker asserts that at most one owner answers for each dword. ``CAPS`` is built from the
+parameters (``0x3508_0708`` in the default build).
 
 Error unit
 ----------
@@ -57,7 +59,9 @@ take the result in the cycle after, so an event shows in ``ERR_STATUS`` and ``ER
 after it arrives. Several events of one type in one cycle add up, and a count saturates at
 2^32 - 1. A 32-bit add does not fit the clock, so each count is kept as two 16-bit halves, and the
 upper half takes the carry of the lower one a cycle later. The upper half also keeps its
-successor, so a read picks the value with a pending carry included and is exact in every cycle. Register writes from the bus are decoded in the cycle
+successor, so a read picks the value with a pending carry included and is exact in every cycle. The
+successor of that successor is added a cycle ahead, which is safe because the lower half carries at
+most once in 9,000 cycles. Register writes from the bus are decoded in the cycle
 they arrive and applied in the next.
 
 .. list-table::
@@ -184,14 +188,16 @@ Timing
 Each unit was synthesized alone (``make synth SYNTH_TOP=...``) at the ASAP7 slow corner with the
 block's constraints, where every input and output port keeps 30% of the period for the logic
 outside. The worst path of the doorbell unit runs from its register bus into the read data flops,
-and that of the register file from the local FIFO's valid into the captured bus write. Inside the
-block both inputs come straight from flops, so the real margin is larger.
+that of the register file from the local FIFO's valid into its ready, and that of the error unit
+from its register bus into the read data flops. Inside the block the buses come straight from
+flops, so the real margin is larger.
 
 =============  =======  =========  ====================  ===================================
 Unit           Cells    Registers  Worst setup slack     Estimate with the layout
 =============  =======  =========  ====================  ===================================
 edy_doorbell   13,647   3,894      +18 ps                +61 ps
-edy_regfile    2,606    416        +27 ps                +209 ps
+edy_regfile    2,720    452        +128 ps               +52 ps
+edy_err        5,822    2,237      +60 ps                +8 ps
 =============  =======  =========  ====================  ===================================
 
 ``make -C dv/unit/regs_header`` compiles ``sw/edy_ntb_regs.h`` with gcc and compares every value
