@@ -12,3 +12,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pkg/edy_pkg.sv" -match "*'last_be'*"
 // The bound checkers sample rst_n in their disable iff clauses, and that
 // is counted as a synchronous use of the asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
+
+// Each bound checker keeps one flop with an initial value that arms its
+// checks at the first reset, because rst_n itself starts random. Checkers
+// are never taped out.
+lint_off -rule PROCASSINIT -file "*rtl/bind/*_chk.sv"

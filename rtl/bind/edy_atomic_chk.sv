@@ -44,6 +44,18 @@ module edy_atomic_chk
     input atm_data_t rw_atm_data
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned LOCK_SEL_W = $clog2(N_LOCK);
   localparam int unsigned LINE_W = 64 - LINE_LSB;
 
@@ -98,31 +110,31 @@ module edy_atomic_chk
   end
 
   a_grant_free :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> !held_q[grant_idx]);
+  assert property (@(posedge clk) disable iff (!armed) grant |-> !held_q[grant_idx]);
   for (genvar k = 0; k < 2; k++) begin : g_release
     a_release_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         rel_lck_valid[k] |-> held_q[LOCK_SEL_W'(rel_lck_idx[k])] &&
                              32'(rel_lck_idx[k]) < N_LOCK);
   end
   a_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rel_lck_valid == 2'b11 |-> rel_lck_idx[0] != rel_lck_idx[1]);
   a_one_atomic_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
+  assert property (@(posedge clk) disable iff (!armed) !line_twice);
   a_tracker_atomic_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) !tag_without_lock);
+  assert property (@(posedge clk) disable iff (!armed) !tag_without_lock);
   a_engine_atomic_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) (engine_busy & ~held_q) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (engine_busy & ~held_q) == '0);
   a_lock_one_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !lock_shared);
+  assert property (@(posedge clk) disable iff (!armed) !lock_shared);
   a_engine_takes_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       atm_lck_valid |-> !engine_busy[grant_idx] && lck_out.locked);
 
   // Handshakes. The number of a waiting write may change until the ordering queue gives it.
   a_post_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       atm_tx_post_valid && !tx_atm_post_ready |=>
       (atm_tx_post_valid && $stable(
       atm_tx_post_hdr.hdr
@@ -130,43 +142,43 @@ module edy_atomic_chk
       atm_tx_post_row
   )) || err_trk_cpl_down);
   a_seq_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       atm_oq_seq_take == (atm_tx_post_valid && tx_atm_post_ready));
   a_read_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       atm_trk_rd_valid && !trk_atm_rd_ready |=> atm_trk_rd_valid && $stable(
       atm_trk_rd
   ));
   a_read_locked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       atm_trk_rd_valid |-> atm_trk_rd.engine && atm_trk_rd.lck.locked &&
                            engine_busy[LOCK_SEL_W'(atm_trk_rd.lck.lock_idx)]);
   a_cpl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       atm_rw_cpl_valid && !rw_atm_cpl_ready |=>
       (atm_rw_cpl_valid && $stable(
       atm_rw_cpl
   )) || err_trk_req_down);
   a_data_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rw_atm_data_valid |-> engine_busy[LOCK_SEL_W'(rw_atm_data.lock_idx)]);
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {atm_tx_post_valid, atm_trk_rd_valid, atm_rw_cpl_valid, rel_lck_valid}
   ));
 
   // Ages stop at the expired value
   for (genvar e = 0; e < N_LOCK; e++) begin : g_age
     a_entry_age :
-    assert property (@(posedge clk) disable iff (!rst_n) entry_age[e] <= AGE_EXPIRED);
+    assert property (@(posedge clk) disable iff (!armed) entry_age[e] <= AGE_EXPIRED);
   end
   a_result_age :
-  assert property (@(posedge clk) disable iff (!rst_n) result_age <= AGE_EXPIRED);
+  assert property (@(posedge clk) disable iff (!armed) result_age <= AGE_EXPIRED);
 
   c_engine_write :
-  cover property (@(posedge clk) disable iff (!rst_n) atm_oq_seq_take);
+  cover property (@(posedge clk) disable iff (!armed) atm_oq_seq_take);
   c_both_release :
-  cover property (@(posedge clk) disable iff (!rst_n) rel_lck_valid == 2'b11);
+  cover property (@(posedge clk) disable iff (!armed) rel_lck_valid == 2'b11);
 
 endmodule
 

@@ -18,6 +18,18 @@ module edy_bank_queue_chk #(
     input logic [COUNT_W-1:0] unread_q
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   logic [COUNT_W:0] push_total;
   logic [COUNT_W:0] publish_limit;
 
@@ -26,28 +38,28 @@ module edy_bank_queue_chk #(
 
   // Lanes fill from lane 0
   a_push_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_push + 1'b1));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(queue_push + 1'b1));
   a_pop_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_pop + 1'b1));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(queue_pop + 1'b1));
   a_valid_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(queue_valid + 1'b1));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(queue_valid + 1'b1));
 
   // Handshake
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (queue_pop & ~queue_valid) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (queue_pop & ~queue_valid) == '0);
   a_publish_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, queue_publish} <= publish_limit);
+  assert property (@(posedge clk) disable iff (!armed) {1'b0, queue_publish} <= publish_limit);
 
   // Occupancy
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!armed) count_q <= COUNT_W'(DEPTH));
   a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     {1'b0, count_q} + push_total <= (COUNT_W + 1)'(DEPTH) + (COUNT_W + 1)'($countones(
       queue_pop
   )) + (queue_discard ? {1'b0, unpublished_q} : '0));
   a_unread_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) unread_q + unpublished_q <= count_q);
+  assert property (@(posedge clk) disable iff (!armed) unread_q + unpublished_q <= count_q);
 
 endmodule
 

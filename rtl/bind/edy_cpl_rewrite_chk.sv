@@ -34,25 +34,37 @@ module edy_cpl_rewrite_chk
     input logic     [$clog2(8+1)-1:0] row_count
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   logic [12:0] payload_max;
   assign payload_max = size_code_bytes(cfg_rw_req.max_payload);
 
   // Handshakes toward the egress
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {rw_tx_cpl_valid, rw_tx_row_valid, rw_trk_cmd_ready}
   ));
   a_cpl_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rw_tx_cpl_valid && !tx_rw_cpl_ready |=> rw_tx_cpl_valid && $stable(
       rw_tx_cpl
   ));
   a_abort_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rw_tx_abort_valid));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(rw_tx_abort_valid));
   a_abort_order :
-  assert property (@(posedge clk) disable iff (!rst_n) rw_tx_abort_valid != 2'b10);
+  assert property (@(posedge clk) disable iff (!armed) rw_tx_abort_valid != 2'b10);
   a_abort_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rw_tx_abort_valid != '0 && !tx_rw_abort_ready |=>
       $stable(
       rw_tx_abort_valid
@@ -60,29 +72,29 @@ module edy_cpl_rewrite_chk
       rw_tx_abort
   ));
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (tx_rw_row_pop & ~rw_tx_row_valid) == '0 && tx_rw_row_pop != 2'b10);
 
   // Queues never overrun
   a_hdr_room :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_push |-> !hdr_full);
+  assert property (@(posedge clk) disable iff (!armed) hdr_push |-> !hdr_full);
   a_row_room :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid_q |-> row_count < 4'd8 ||
+  assert property (@(posedge clk) disable iff (!armed) read_valid_q |-> row_count < 4'd8 ||
                    tx_rw_row_pop != '0);
 
   // One access per bank and cycle, writes first
   a_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       row_read && !read_engine |-> !bank_write[read_bank]);
 
   // Completions toward the requester respect its max payload and RCB
   a_cpl_payload :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       hdr_push && hdr_wdata.hdr.fmt[1] |-> 13'({length_dw(
       hdr_wdata.hdr.length
   ), 2'b00}) <= payload_max);
   a_cpl_rcb :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       hdr_push && hdr_wdata.hdr.fmt[1] &&
       (hdr_wdata.hdr.byte_count == '0 ||
        13'(hdr_wdata.hdr.byte_count) > 13'({length_dw(
@@ -94,15 +106,15 @@ module edy_cpl_rewrite_chk
       hdr_wdata.hdr.length
   ))) == '0)));
   a_status_no_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       hdr_push && hdr_wdata.hdr.cpl_status != CPL_SC |-> !hdr_wdata.hdr.fmt[1] &&
       hdr_wdata.hdr.length == '0);
 
   c_split_cpl :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       hdr_push && hdr_wdata.hdr.fmt[1] && hdr_wdata.hdr.byte_count != 12'(hdr_wdata.hdr.length * 4));
   c_abort :
-  cover property (@(posedge clk) disable iff (!rst_n) hdr_push && hdr_wdata.no_stamp);
+  cover property (@(posedge clk) disable iff (!armed) hdr_push && hdr_wdata.no_stamp);
 
 endmodule
 

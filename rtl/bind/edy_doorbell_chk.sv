@@ -20,6 +20,18 @@ module edy_doorbell_chk
     input seq_t                  sent_q            [N_SIDE]
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   // One side per instance, because properties inside generate loops over
   // unpacked arrays are not evaluated correctly by every simulator
   logic                  valid;
@@ -52,45 +64,45 @@ module edy_doorbell_chk
 
   // MSI-X handshake
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> (valid && $stable(
+  assert property (@(posedge clk) disable iff (!armed) valid && !ready |=> (valid && $stable(
       vector
   )) || down);
   a_vector_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) valid |-> vector < MSIX_VEC_W'(N_MSIX_VEC));
+  assert property (@(posedge clk) disable iff (!armed) valid |-> vector < MSIX_VEC_W'(N_MSIX_VEC));
 
   // Nothing toward a side in its down state
   a_no_request_down :
-  assert property (@(posedge clk) disable iff (!rst_n) down |-> !valid);
+  assert property (@(posedge clk) disable iff (!armed) down |-> !valid);
   a_no_pending_down :
-  assert property (@(posedge clk) disable iff (!rst_n) down |=> pending == '0);
+  assert property (@(posedge clk) disable iff (!armed) down |=> pending == '0);
   a_no_raise_down :
-  assert property (@(posedge clk) disable iff (!rst_n) down |-> side_raise == '0);
+  assert property (@(posedge clk) disable iff (!armed) down |-> side_raise == '0);
 
   // Pending flags and stamps
   a_raise_pends :
-  assert property (@(posedge clk) disable iff (!rst_n) side_raise != '0 |=> (pending & $past(
+  assert property (@(posedge clk) disable iff (!armed) side_raise != '0 |=> (pending & $past(
       side_raise
   )) == $past(
       side_raise
   ));
   a_take_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(side_take));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(side_take));
   a_take_pending_due :
-  assert property (@(posedge clk) disable iff (!rst_n) (side_take & ~(pending & due)) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (side_take & ~(pending & due)) == '0);
   a_lowest_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       side_take != '0 |-> (pending & due & (side_take - 1'b1)) == '0);
   a_stamp_met_at_take :
-  assert property (@(posedge clk) disable iff (!rst_n) side_take != '0 |-> $signed(
+  assert property (@(posedge clk) disable iff (!armed) side_take != '0 |-> $signed(
       sent - take_stamp
   ) >= 0);
 
   c_merge :
-  cover property (@(posedge clk) disable iff (!rst_n) (side_raise & pending) != '0);
+  cover property (@(posedge clk) disable iff (!armed) (side_raise & pending) != '0);
   c_held :
-  cover property (@(posedge clk) disable iff (!rst_n) valid && !ready [* 8]);
+  cover property (@(posedge clk) disable iff (!armed) valid && !ready [* 8]);
   c_error_vector :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       valid && ready && vector == MSIX_VEC_W'(MSIX_VEC_ERR));
 
 endmodule

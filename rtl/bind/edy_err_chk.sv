@@ -27,6 +27,18 @@ module edy_err_chk
     input logic                                                  link_fall
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   // Status reaches the register three cycles after its event
   localparam int unsigned EVENT_DELAY = 3;
 
@@ -36,55 +48,55 @@ module edy_err_chk
 
   for (genvar s = 0; s < 3 * N_SLOT; s++) begin : g_source
     a_event_sets_status :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         source_evt[s].valid |-> ##EVENT_DELAY status_q[$past(
         source_evt[s].typ, EVENT_DELAY
     )]);
     a_event_logged :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         source_evt[s].valid |-> ##EVENT_DELAY first_valid_q);
   end
 
   for (genvar t = 0; t < N_ERR_TYPE; t++) begin : g_type
     a_status_sticky :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         status_q[t] && !status_clear[t] |=> status_q[t]);
     a_count_monotonic :
-    assert property (@(posedge clk) disable iff (!rst_n) !count_clear[t] |=> count_q[t] >= $past(
+    assert property (@(posedge clk) disable iff (!armed) !count_clear[t] |=> count_q[t] >= $past(
         count_q[t]
     ));
     a_status_with_count :
-    assert property (@(posedge clk) disable iff (!rst_n) $rose(status_q[t]) |-> count_q[t] != '0);
+    assert property (@(posedge clk) disable iff (!armed) $rose(status_q[t]) |-> count_q[t] != '0);
   end
 
   a_msix_request :
-  assert property (@(posedge clk) disable iff (!rst_n) err_msix_req == $past(
+  assert property (@(posedge clk) disable iff (!armed) err_msix_req == $past(
       (status_q & ~mask_q) != '0
   ));
 
   a_first_log_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       first_valid_q && !first_rearm |=> first_valid_q && $stable(
       first_log_q
   ));
 
   // Down state
   a_down_on_link_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) link_fall |=> err_down);
+  assert property (@(posedge clk) disable iff (!armed) link_fall |=> err_down);
   a_link_down_logged :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       link_fall |-> ##EVENT_DELAY status_q[ERR_LINK_DOWN]);
   a_down_lasts :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(err_down) |=> err_down);
+  assert property (@(posedge clk) disable iff (!armed) $rose(err_down) |=> err_down);
   a_down_exit :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!armed) $fell(
       err_down
   ) |-> $past(
       cfg_err_link_up && oq_err_flush_done && trk_err_flush_done && tx_err_idle
   ));
 
   c_down_cycle :
-  cover property (@(posedge clk) disable iff (!rst_n) $fell(err_down));
+  cover property (@(posedge clk) disable iff (!armed) $fell(err_down));
 
 endmodule
 

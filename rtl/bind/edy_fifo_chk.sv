@@ -16,6 +16,18 @@ module edy_fifo_chk #(
     input logic [COUNT_W-1:0] fifo_count
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   logic [COUNT_W-1:0] count_expected;
   logic               head_hold;
   logic [  WIDTH-1:0] head_prev;
@@ -42,23 +54,23 @@ module edy_fifo_chk #(
 
   // Handshake
   a_push_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({fifo_push, fifo_pop}));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown({fifo_push, fifo_pop}));
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> !fifo_full);
+  assert property (@(posedge clk) disable iff (!armed) fifo_push |-> !fifo_full);
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> !fifo_empty);
+  assert property (@(posedge clk) disable iff (!armed) fifo_pop |-> !fifo_empty);
 
   // Occupancy
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= COUNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!armed) fifo_count <= COUNT_W'(DEPTH));
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) count_expected == fifo_count);
+  assert property (@(posedge clk) disable iff (!armed) count_expected == fifo_count);
 
   // Fall-through and head stability
   a_fall_through :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_prev |-> wdata_prev == fifo_rdata);
+  assert property (@(posedge clk) disable iff (!armed) fill_prev |-> wdata_prev == fifo_rdata);
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) head_hold |=> head_prev == fifo_rdata);
+  assert property (@(posedge clk) disable iff (!armed) head_hold |=> head_prev == fifo_rdata);
 
 endmodule
 

@@ -16,20 +16,32 @@ module edy_local_post_split_chk
     input logic                     sync_split_done
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   // One owner per head, and one report per cycle
   a_one_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) !(split_regs_post_valid && split_sync_valid));
+  assert property (@(posedge clk) disable iff (!armed) !(split_regs_post_valid && split_sync_valid));
   a_regs_pop_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     (regs_split_post_ready || regs_split_row_pop != '0) |-> split_regs_post_valid);
   a_sync_pop_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     (sync_take_last || sync_split_pop) |-> split_sync_valid);
   a_reports_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(regs_split_post_done && sync_split_done));
+  assert property (@(posedge clk) disable iff (!armed) !(regs_split_post_done && sync_split_done));
 
   c_held_for_sync :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
     oq_split_post_valid && !split_regs_post_valid && !split_sync_valid);
 
 endmodule

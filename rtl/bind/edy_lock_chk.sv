@@ -43,6 +43,18 @@ module edy_lock_chk
     input logic                                       head_copy_ok
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   // Requests inside, found by requester ID, tag and line. A requester keeps
   // its tags unique among its outstanding requests, but after its link drops
   // and returns it may reuse the tag of an orphaned request that is still
@@ -179,34 +191,34 @@ module edy_lock_chk
 
   // One lock per line, and releases of held entries only
   a_line_locked_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !dup_line);
+  assert property (@(posedge clk) disable iff (!armed) !dup_line);
   for (genvar k = 0; k < 2; k++) begin : g_release
     a_release_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         rel_lck_valid[k] |-> 32'(rel_lck_idx[k]) < N_LOCK &&
                              ((lock_valid_q >> rel_lck_idx[k]) & N_LOCK'(1)) != '0);
   end
   a_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       rel_lck_valid == 2'b11 |-> rel_lck_idx[0] != rel_lck_idx[1]);
 
   // Order, loss and parking
   a_out_known :
-  assert property (@(posedge clk) disable iff (!rst_n) out_take |-> out_known);
+  assert property (@(posedge clk) disable iff (!armed) out_take |-> out_known);
   a_same_line_order :
-  assert property (@(posedge clk) disable iff (!rst_n) out_take |-> !out_passed);
+  assert property (@(posedge clk) disable iff (!armed) out_take |-> !out_passed);
   a_park_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !park_twice);
+  assert property (@(posedge clk) disable iff (!armed) !park_twice);
   a_shadow_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> !shadow_full);
+  assert property (@(posedge clk) disable iff (!armed) in_take |-> !shadow_full);
 
   // Handshakes
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {lck_oq_np_ready, lck_trk_np_valid, lck_flush_done}
   ));
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       lck_trk_np_valid && !trk_lck_np_ready |=>
       lck_trk_np_valid && out_fixed == $past(
       out_fixed
@@ -214,62 +226,62 @@ module edy_lock_chk
       lck_trk_np.req.age
   ));
   a_ready_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !running_q |-> !lck_oq_np_ready);
+  assert property (@(posedge clk) disable iff (!armed) !running_q |-> !lck_oq_np_ready);
   a_ready_full :
-  assert property (@(posedge clk) disable iff (!rst_n) !in_room |-> !lck_oq_np_ready);
+  assert property (@(posedge clk) disable iff (!armed) !in_room |-> !lck_oq_np_ready);
   a_locked_atomic :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       lck_trk_np_valid && lck_trk_np.locked |->
       lck_trk_np.req.kind inside {KIND_FETCHADD, KIND_SWAP, KIND_CAS} &&
       32'(lck_trk_np.lock_idx) < N_LOCK);
   a_age_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       lck_trk_np_valid |-> lck_trk_np.req.age <= AGE_EXPIRED);
 
   // Counts
   a_lock_spare :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       lock_spare_q == (~lock_valid_q & ~lock_pick_q) && lock_spare_any == (lock_spare_q != '0));
   a_lock_pick_free :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(
       lock_pick_q
   ) && (lock_pick_q & lock_valid_q) == '0 && lock_pick_valid_q == (lock_pick_q != '0));
   a_park_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       32'(park_count_q) == park_used && park_used <= N_PARK);
   a_park_room :
-  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> park_used < N_PARK);
+  assert property (@(posedge clk) disable iff (!armed) park_push |-> park_used < N_PARK);
   a_grant_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) grant |-> lock_pick_valid_q);
+  assert property (@(posedge clk) disable iff (!armed) grant |-> lock_pick_valid_q);
   // A parked atomic never leaves without an entry, so the exit stage never waits for one
   a_exit_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       exit_leave && exit_grant |-> lock_pick_valid_q);
 
   // The head of the input ring is compared from its own copy of line and kind,
   // and knows from a flag whether it follows the decision stage on its line
   a_head_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) head_copy_ok);
+  assert property (@(posedge clk) disable iff (!armed) head_copy_ok);
 
   // The output data is steered by the exit slot in place of exit_valid
   a_exit_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(
       exit_slot
   ) && exit_valid == (exit_slot != '0));
 
   // Flush
   a_flush_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       lck_flush_done |-> !lck_trk_np_valid && park_used == 0);
 
   c_park_full :
-  cover property (@(posedge clk) disable iff (!rst_n) park_used == N_PARK);
+  cover property (@(posedge clk) disable iff (!armed) park_used == N_PARK);
   c_lock_full :
-  cover property (@(posedge clk) disable iff (!rst_n) lock_used == N_LOCK);
+  cover property (@(posedge clk) disable iff (!armed) lock_used == N_LOCK);
   c_exit_grant :
-  cover property (@(posedge clk) disable iff (!rst_n) exit_leave && exit_grant);
+  cover property (@(posedge clk) disable iff (!armed) exit_leave && exit_grant);
   c_expired_exit :
-  cover property (@(posedge clk) disable iff (!rst_n) exit_leave && !exit_grant && !far_down_q);
+  cover property (@(posedge clk) disable iff (!armed) exit_leave && !exit_grant && !far_down_q);
 
   // No grant on a locked line. The picked entry takes the granted line in
   // the grant cycle, so we compare it with the table as it was then.
@@ -308,7 +320,7 @@ module edy_lock_chk
   end
 
   a_grant_line_free :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_before |-> !granted_on_locked);
+  assert property (@(posedge clk) disable iff (!armed) grant_before |-> !granted_on_locked);
 
   // Atomics that left with an entry, until it is released. The release may
   // come in the cycle the atomic leaves.
@@ -354,10 +366,10 @@ module edy_lock_chk
 
   // One atomic in flight per line, on the entry that holds its line
   a_one_atomic_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       out_take && lck_trk_np.locked |-> !out_second_atomic);
   a_locked_entry_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       out_take && lck_trk_np.locked |-> !out_entry_wrong);
 
   // Nothing lost: an empty stage holds no request
@@ -371,7 +383,7 @@ module edy_lock_chk
   end
 
   a_flush_nothing_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) lck_flush_done |-> shadow_empty);
+  assert property (@(posedge clk) disable iff (!armed) lck_flush_done |-> shadow_empty);
 
 endmodule
 

@@ -40,6 +40,18 @@ module edy_np_track_chk
     input cpl_out_t [1:0] abort_wdata
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned US_CYCLES = 533;
   localparam int unsigned SLACK = 64;
   localparam int unsigned N_ORIG = 1 << TAG_W;
@@ -129,83 +141,83 @@ module edy_np_track_chk
 
   // Every accepted request gets exactly one final completion, within the timeout bound
   a_final_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n) final_push && !err_trk_req_down |-> final_matches);
+  assert property (@(posedge clk) disable iff (!armed) final_push && !err_trk_req_down |-> final_matches);
   for (genvar k = 0; k < 2; k++) begin : g_abort
     a_abort_has_request :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         abort_push[k] && !err_trk_req_down |-> abort_matches[k]);
     // The abort path may pass the other path only for a read that has sent nothing
     a_abort_nothing_sent :
-    assert property (@(posedge clk) disable iff (!rst_n) abort_push[k] |-> !abort_after_data[k]);
+    assert property (@(posedge clk) disable iff (!armed) abort_push[k] |-> !abort_after_data[k]);
     a_abort_no_data :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         abort_push[k] |-> abort_wdata[k].no_stamp && !abort_wdata[k].hdr.fmt[1] &&
                           abort_wdata[k].hdr.cpl_status != CPL_SC);
   end
   a_abort_tags_differ :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       abort_push == 2'b11 |-> abort_wdata[0].hdr.tag != abort_wdata[1].hdr.tag ||
                               abort_wdata[0].hdr.req_id != abort_wdata[1].hdr.req_id);
   a_request_tag_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !tag_reused);
+  assert property (@(posedge clk) disable iff (!armed) !tag_reused);
   a_completion_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) !overdue);
+  assert property (@(posedge clk) disable iff (!armed) !overdue);
 
   // Handshakes
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(
       {trk_oq_np_ready, trk_tx_np_valid, trk_rw_cmd_valid, trk_err_flush_done}
   ));
   a_np_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       trk_tx_np_valid && !tx_trk_np_ready && !err_trk_cpl_down |=>
       (trk_tx_np_valid && $stable(
       trk_tx_np
   )) || err_trk_cpl_down);
   a_np_not_down :
-  assert property (@(posedge clk) disable iff (!rst_n) err_trk_cpl_down |-> !trk_tx_np_valid);
+  assert property (@(posedge clk) disable iff (!armed) err_trk_cpl_down |-> !trk_tx_np_valid);
 
   // Forwarded requests carry the bridge's ID and a tag the far side accepts
   a_np_req_id :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       trk_tx_np_valid |-> trk_tx_np.hdr.req_id == cfg_trk_cpl.bdf);
   a_np_tag_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       trk_tx_np_valid |-> trk_tx_np.hdr.tag < TAG_W'(N_TAG) &&
       (trk_tx_np.hdr.tag < TAG_W'(256) || cfg_trk_cpl.ext_tag_en));
   a_np_piece_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       trk_tx_np_valid && trk_tx_np.hdr.fmt[1] == 1'b0 |->
       length_dw(
       trk_tx_np.hdr.length
   ) <= 11'(PIECE_MAX_BYTES / 4));
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !tag_alloc_q[alloc_tag]);
+  assert property (@(posedge clk) disable iff (!armed) issue |-> !tag_alloc_q[alloc_tag]);
 
   // Lane writes
   a_frag_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       trk_rw_wr.frag_valid |-> trk_rw_wr.frag_count != '0 && trk_rw_wr.frag_count <= 3'(FRAG_DW));
   a_rows_order :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_rw_wr.row_valid != 2'b10);
+  assert property (@(posedge clk) disable iff (!armed) trk_rw_wr.row_valid != 2'b10);
   a_rows_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       trk_rw_wr.row_valid[0] |-> 32'(trk_rw_wr.row_first) + 32'(trk_rw_wr.row_valid[1]) < SLOT_ROWS);
   a_rows_in_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       trk_rw_wr.row_valid[0] |-> 32'(trk_rw_wr.row_slot) < N_TAG);
 
   // Flush
   a_flush_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       err_trk_cpl_down && trk_err_flush_done |-> !trk_tx_np_valid);
 
   c_abort_pair :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_push == 2'b11);
+  cover property (@(posedge clk) disable iff (!armed) abort_push == 2'b11);
   c_down_flush :
-  cover property (@(posedge clk) disable iff (!rst_n) err_trk_cpl_down ##1 trk_err_flush_done);
+  cover property (@(posedge clk) disable iff (!armed) err_trk_cpl_down ##1 trk_err_flush_done);
   c_split :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
       trk_tx_np_valid && tx_trk_np_ready && trk_tx_np.hdr.length != oq_trk_np.hdr.length);
 
 endmodule

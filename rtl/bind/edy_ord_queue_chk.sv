@@ -46,6 +46,18 @@ module edy_ord_queue_chk
     input logic      [           1:0] slot0_row_hold
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   logic     [31:0] ph_received_q;
   logic     [31:0] pd_received_q;
   logic     [31:0] nph_received_q;
@@ -118,51 +130,51 @@ module edy_ord_queue_chk
 
   // Credits never return before they were used
   a_ph_not_over :
-  assert property (@(posedge clk) disable iff (!rst_n) ph_returned_q <= ph_received_q);
+  assert property (@(posedge clk) disable iff (!armed) ph_returned_q <= ph_received_q);
   a_pd_not_over :
-  assert property (@(posedge clk) disable iff (!rst_n) pd_returned_q <= pd_received_q);
+  assert property (@(posedge clk) disable iff (!armed) pd_returned_q <= pd_received_q);
   a_nph_not_over :
-  assert property (@(posedge clk) disable iff (!rst_n) nph_returned_q <= nph_received_q);
+  assert property (@(posedge clk) disable iff (!armed) nph_returned_q <= nph_received_q);
   a_npd_not_over :
-  assert property (@(posedge clk) disable iff (!rst_n) npd_returned_q <= npd_received_q);
+  assert property (@(posedge clk) disable iff (!armed) npd_returned_q <= npd_received_q);
 
   // The controller stays within the advertised credits
   a_ph_in_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) ph_received - ph_returned_q <= 32'(PH_ADV));
+  assert property (@(posedge clk) disable iff (!armed) ph_received - ph_returned_q <= 32'(PH_ADV));
   a_pd_in_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) pd_received - pd_returned_q <= 32'(PD_ADV));
+  assert property (@(posedge clk) disable iff (!armed) pd_received - pd_returned_q <= 32'(PD_ADV));
   a_nph_in_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     nph_received - nph_returned_q <= 32'(NPH_ADV));
   a_npd_in_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     npd_received - npd_returned_q <= 32'(NPD_ADV));
 
   // Slot protocol of the translation stage
   for (genvar s = 0; s < N_SLOT; s++) begin : g_slot
     a_rows_packed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       xl_oq_slot[s].row_valid[1] |-> xl_oq_slot[s].row_valid[0]);
   end
   a_slot1_starts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     (xl_oq_slot[1].row_valid != '0 || xl_oq_slot[1].eop) |-> xl_oq_slot[1].hdr_valid);
 
   // Row streams
   a_tx_rows_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) oq_tx_row_valid[1] |-> oq_tx_row_valid[0]);
+  assert property (@(posedge clk) disable iff (!armed) oq_tx_row_valid[1] |-> oq_tx_row_valid[0]);
   a_tx_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (tx_oq_row_pop & ~oq_tx_row_valid) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (tx_oq_row_pop & ~oq_tx_row_valid) == '0);
   a_tx_pop_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_oq_row_pop[1] |-> tx_oq_row_pop[0]);
+  assert property (@(posedge clk) disable iff (!armed) tx_oq_row_pop[1] |-> tx_oq_row_pop[0]);
   a_regs_rows_packed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     oq_regs_row_valid[1] |-> oq_regs_row_valid[0]);
   a_regs_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     (regs_oq_row_pop & ~oq_regs_row_valid) == '0);
   a_rows_stop_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) err_oq_far_down |-> oq_tx_row_valid == '0);
+  assert property (@(posedge clk) disable iff (!armed) err_oq_far_down |-> oq_tx_row_valid == '0);
 
   // Sequence numbers rise with every crossing write taken, by more than one
   // where the atomic engine took numbers in between
@@ -175,14 +187,14 @@ module edy_ord_queue_chk
   end
 
   a_seq_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     oq_tx_post_valid && tx_oq_post_ready |-> $signed(
       oq_tx_post_hdr.seq - last_seq_q
   ) > 0);
 
   // Posted traffic never waits on non-posted state
   a_posted_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     cross_head_valid && cross_head_ok && !err_oq_far_down |-> oq_tx_post_valid);
 
   // Offers hold until taken
@@ -205,16 +217,16 @@ module edy_ord_queue_chk
   end
 
   a_post_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     post_wait_q && !err_oq_far_down |-> oq_tx_post_valid && oq_tx_post_hdr.hdr == post_hdr_q);
   a_trk_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     trk_wait_q |-> oq_trk_np_valid && oq_trk_np.hdr == trk_hdr_q);
   a_lcq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     lcq_wait_q |-> oq_lcq_np_valid && oq_lcq_np.hdr == lcq_hdr_q);
   a_age_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) oq_trk_np.age <= AGE_EXPIRED);
+  assert property (@(posedge clk) disable iff (!armed) oq_trk_np.age <= AGE_EXPIRED);
 
   // Counts and status
   always_ff @(posedge clk or negedge rst_n) begin
@@ -228,40 +240,40 @@ module edy_ord_queue_chk
   end
 
   a_seq_count_rises :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     !err_oq_far_down |-> oq_seq_count - seq_count_q <= seq_t'(N_SLOT + 1));
   a_init_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done_seen_q |-> oq_ctl_init_done);
+  assert property (@(posedge clk) disable iff (!armed) init_done_seen_q |-> oq_ctl_init_done);
   a_flush_done_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     oq_err_flush_done |-> err_oq_far_down || cross_empty);
 
 
   // One-hot pointers
   a_cross_end_write_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot(cross_end_write_hot));
+  assert property (@(posedge clk) disable iff (!armed) $onehot(cross_end_write_hot));
   a_local_end_write_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot(local_end_write_hot));
+  assert property (@(posedge clk) disable iff (!armed) $onehot(local_end_write_hot));
   a_cross_np_head_hot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     cross_np_head_hot == NPH_ADV'(1) << cross_np_head_ptr);
   a_local_np_head_hot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     local_np_head_hot == NPH_ADV'(1) << local_np_head_ptr);
   a_cross_np_write_hot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     cross_np_write_hot == NPH_ADV'(1) << cross_np_write_ptr);
 
   // The staged held row assumes slot 0 never holds beside a slot 1 header
   a_hold_one_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     !(slot0_row_hold != '0 && xl_oq_slot[1].hdr_valid));
 
   // End lanes fill from lane 0
   a_cross_end_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cross_end_push + 1'b1));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(cross_end_push + 1'b1));
   a_local_end_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(local_end_push + 1'b1));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(local_end_push + 1'b1));
 
   // The row queue takes its rewound write base from the announced discard
   always_ff @(posedge clk or negedge rst_n) begin
@@ -273,7 +285,7 @@ module edy_ord_queue_chk
   end
 
   a_discard_announced :
-  assert property (@(posedge clk) disable iff (!rst_n) local_row_discard == discard_next_q);
+  assert property (@(posedge clk) disable iff (!armed) local_row_discard == discard_next_q);
 
 endmodule
 

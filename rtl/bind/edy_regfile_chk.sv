@@ -27,22 +27,34 @@ module edy_regfile_chk
     input logic     [CPL_TIMEOUT_W-1:0] regs_trk_timeout_us[N_SIDE]
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   // Reads return in order after this many cycles
   localparam int unsigned READ_LATENCY = 3;
 
   for (genvar side = 0; side < N_SIDE; side++) begin : g_side
     // Local posted FIFO handshake
     a_ready_with_valid :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         regs_oq_post_ready[side] |-> oq_regs_post_valid[side]);
     a_pop_with_row :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         (regs_oq_row_pop[side] & ~oq_regs_row_valid[side]) == '0);
     a_pop_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         regs_oq_row_pop[side][1] |-> regs_oq_row_pop[side][0] && !oq_regs_row_last[side][0]);
     a_header_with_last_row :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         regs_oq_post_ready[side] |->
         (regs_oq_row_pop[side] & oq_regs_row_last[side]) != '0);
     logic                    ready_prev;
@@ -59,26 +71,26 @@ module edy_regfile_chk
     end
 
     a_done_follows_write :
-    assert property (@(posedge clk) disable iff (!rst_n) regs_oq_post_done[side] == ready_prev);
+    assert property (@(posedge clk) disable iff (!armed) regs_oq_post_done[side] == ready_prev);
 
     // Register bus
     a_read_latency :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         regs_lcq_rd_valid[side] == read_history[READ_LATENCY-1]);
     a_bus_read_only :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         !regs_xl_req[side].write && !regs_trk_req[side].write);
     a_err_write_alone :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         regs_err_req[side].valid && regs_err_req[side].write |-> !regs_xl_req[side].valid);
     a_db_write_alone :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         regs_db_req[side].valid && regs_db_req[side].write |-> !regs_xl_req[side].valid &&
         !(regs_err_req[side].valid && regs_err_req[side].write));
 
     for (genvar half = 0; half < 2; half++) begin : g_half
       a_one_owner :
-      assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      assert property (@(posedge clk) disable iff (!armed) $countones(
           {xl_regs_rdata[side][32*half+:32] != '0,
                       err_regs_rdata[side][32*half+:32] != '0,
                       db_regs_rdata[side][32*half+:32] != '0,
@@ -87,7 +99,7 @@ module edy_regfile_chk
     end
 
     a_timeout_not_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) regs_trk_timeout_us[side] != '0);
+    assert property (@(posedge clk) disable iff (!armed) regs_trk_timeout_us[side] != '0);
   end
 
 endmodule

@@ -11,6 +11,18 @@ module edy_rx_parse_chk
     input err_evt_t [N_SLOT-1:0] rxp_err_evt
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned LATENCY = 3;
 
   // Open TLP of the output stream, slot 0 before slot 1
@@ -54,50 +66,50 @@ module edy_rx_parse_chk
 
   // Header and end pairing
   a_hdr0_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) rxp_xl_slot[0].hdr_valid |-> !open_q);
+  assert property (@(posedge clk) disable iff (!armed) rxp_xl_slot[0].hdr_valid |-> !open_q);
 
   a_cont0_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     slot_busy[0] && !rxp_xl_slot[0].hdr_valid |-> open_q);
 
   a_hdr1_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) rxp_xl_slot[1].hdr_valid |-> !open_mid);
+  assert property (@(posedge clk) disable iff (!armed) rxp_xl_slot[1].hdr_valid |-> !open_mid);
 
   a_slot1_own_hdr :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_busy[1] |-> rxp_xl_slot[1].hdr_valid);
+  assert property (@(posedge clk) disable iff (!armed) slot_busy[1] |-> rxp_xl_slot[1].hdr_valid);
 
   for (genvar s = 0; s < N_SLOT; s++) begin : g_slot
     // Row and end flags
     a_row_order :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       rxp_xl_slot[s].row_valid[1] |-> rxp_xl_slot[s].row_valid[0]);
 
     a_bad_with_eop :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       rxp_xl_slot[s].eop_bad |-> rxp_xl_slot[s].eop);
 
     a_no_rows_bad_hdr :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       slot_busy[s] && slot_hdr_bad[s] |-> rxp_xl_slot[s].row_valid == '0);
 
     // Fixed header latency
     a_hdr_latency :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       ctl_rxp_valid && cfg_rxp_link_up && ctl_rxp_sop[s] |-> ##LATENCY rxp_xl_slot[s].hdr_valid);
 
     a_hdr_cause :
-    assert property (@(posedge clk) disable iff (!rst_n) rxp_xl_slot[s].hdr_valid |-> $past(
+    assert property (@(posedge clk) disable iff (!armed) rxp_xl_slot[s].hdr_valid |-> $past(
         ctl_rxp_valid && cfg_rxp_link_up && ctl_rxp_sop[s], LATENCY
     ));
 
     // Quiet while the link is down, except the close of an open TLP
     a_quiet_link_down :
-    assert property (@(posedge clk) disable iff (!rst_n) !$past(
+    assert property (@(posedge clk) disable iff (!armed) !$past(
         cfg_rxp_link_up, LATENCY
     ) |-> !slot_busy[s] && !rxp_err_evt[s].valid);
 
     a_link_down_reason :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       rxp_xl_slot[s].eop_bad && rxp_xl_slot[s].eop_reason == ERR_LINK_DOWN
       |-> !$past(
         cfg_rxp_link_up, LATENCY - 1
@@ -105,21 +117,21 @@ module edy_rx_parse_chk
 
     // Error events
     a_evt_type :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       rxp_err_evt[s].valid
       |-> rxp_err_evt[s].typ inside {ERR_MALFORMED, ERR_RX_DISCARD, ERR_LINK_DOWN});
 
     a_evt_bad_end :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       rxp_xl_slot[s].eop && rxp_xl_slot[s].eop_bad && !slot_hdr_bad[s]
       |-> rxp_err_evt[s].valid && rxp_err_evt[s].typ == rxp_xl_slot[s].eop_reason);
 
     a_evt_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       rxp_xl_slot[s].eop && slot_hdr_bad[s] |-> !rxp_err_evt[s].valid);
 
     a_evt_stray :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       rxp_err_evt[s].valid && !(rxp_xl_slot[s].eop && rxp_xl_slot[s].eop_bad)
       |-> rxp_err_evt[s].hdr == '0 && rxp_err_evt[s].typ == ERR_MALFORMED);
   end

@@ -20,6 +20,18 @@ module edy_sync_bank_chk
     input logic           [SYNC_WORD_W-1:0] new_w
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned MAX_WAIT = 24;
 
   sync_kind_e                  granted_kind;
@@ -38,40 +50,40 @@ module edy_sync_bank_chk
 
   // Arbiter
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bank_port_grant));
+  assert property (@(posedge clk) disable iff (!armed) $onehot0(bank_port_grant));
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (bank_port_grant & ~port_bank_valid) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (bank_port_grant & ~port_bank_valid) == '0);
   a_grant_when_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) (eligible != '0) |-> (bank_port_grant != '0));
+  assert property (@(posedge clk) disable iff (!armed) (eligible != '0) |-> (bank_port_grant != '0));
   a_writeback_owns_ram :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_w |-> bank_port_grant == '0);
+  assert property (@(posedge clk) disable iff (!armed) valid_w |-> bank_port_grant == '0);
   a_full_write_after_rmw :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     (bank_port_grant != '0) && granted_kind == SYNC_WRITE_FULL && rmw_d |-> granted_row != row_d);
 
   // Data stage takes the word being written back
   a_bypass :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     valid_d && kind_d != SYNC_WRITE_FULL && valid_w && row_w == row_d |->
       word_d == new_w);
 
   for (genvar p = 0; p < SYNC_N_PORT; p++) begin : g_port
     a_request_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       port_bank_valid[p] && !bank_port_grant[p] |=> port_bank_valid[p] && $stable(
         port_bank_req[p]
     ));
     a_request_served :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       port_bank_valid[p] |-> ##[0:MAX_WAIT] bank_port_grant[p]);
     c_granted :
-    cover property (@(posedge clk) disable iff (!rst_n) bank_port_grant[p]);
+    cover property (@(posedge clk) disable iff (!armed) bank_port_grant[p]);
   end
 
   c_bypass :
-  cover property (@(posedge clk) disable iff (!rst_n) rmw_d && valid_w && row_w == row_d);
+  cover property (@(posedge clk) disable iff (!armed) rmw_d && valid_w && row_w == row_d);
   c_full_write_held :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
     port_bank_valid != '0 && eligible == '0 && !valid_w);
 
 endmodule

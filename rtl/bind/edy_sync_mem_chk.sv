@@ -17,6 +17,18 @@ module edy_sync_mem_chk
     input logic sync_lcq_rd_valid[N_SIDE]
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned COUNT_W = 4;
 
   for (genvar s = 0; s < N_SIDE; s++) begin : g_side
@@ -40,20 +52,20 @@ module edy_sync_mem_chk
 
     // Posted port
     a_pop_needs_row :
-    assert property (@(posedge clk) disable iff (!rst_n) sync_split_pop[s] |-> split_sync_valid[s]);
+    assert property (@(posedge clk) disable iff (!armed) sync_split_pop[s] |-> split_sync_valid[s]);
     a_done_owed :
-    assert property (@(posedge clk) disable iff (!rst_n) sync_split_done[s] |-> writes_open != '0);
+    assert property (@(posedge clk) disable iff (!armed) sync_split_done[s] |-> writes_open != '0);
 
     // Non-posted port
     a_return_owed :
-    assert property (@(posedge clk) disable iff (!rst_n) sync_lcq_rd_valid[s] |-> reads_open != '0);
+    assert property (@(posedge clk) disable iff (!armed) sync_lcq_rd_valid[s] |-> reads_open != '0);
     a_return_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) reads_open <= COUNT_W'(4));
+    assert property (@(posedge clk) disable iff (!armed) reads_open <= COUNT_W'(4));
 
     c_write_done :
-    cover property (@(posedge clk) disable iff (!rst_n) sync_split_done[s]);
+    cover property (@(posedge clk) disable iff (!armed) sync_split_done[s]);
     c_port_full :
-    cover property (@(posedge clk) disable iff (!rst_n) lcq_sync_valid[s] && !sync_lcq_ready[s]);
+    cover property (@(posedge clk) disable iff (!armed) lcq_sync_valid[s] && !sync_lcq_ready[s]);
   end
 
 endmodule

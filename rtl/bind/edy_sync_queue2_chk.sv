@@ -12,18 +12,30 @@ module edy_sync_queue2_chk #(
     input logic [WIDTH-1:0] queue_head
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full);
+  assert property (@(posedge clk) disable iff (!armed) queue_push |-> !queue_full);
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_empty);
+  assert property (@(posedge clk) disable iff (!armed) queue_pop |-> !queue_empty);
   a_front_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     !queue_empty && !queue_pop |=> !queue_empty && $stable(
       queue_head
   ));
 
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) queue_full && queue_pop);
+  cover property (@(posedge clk) disable iff (!armed) queue_full && queue_pop);
 
 endmodule
 

@@ -57,13 +57,25 @@ module edy_tx_arb_chk
     input tx_src_e                             sched_first_src
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned WAIT_W = $clog2(POSTED_WAIT_MAX + 1);
 
   // Transmit handshake
   a_tx_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tx_ctl_valid));
+  assert property (@(posedge clk) disable iff (!armed) !$isunknown(tx_ctl_valid));
   a_tx_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     tx_ctl_valid && !ctl_tx_ready |=> tx_ctl_valid && $stable(
       tx_ctl_data
   ) && $stable(
@@ -76,9 +88,9 @@ module edy_tx_arb_chk
       tx_ctl_nullify
   ));
   a_tx_nullify_eop :
-  assert property (@(posedge clk) disable iff (!rst_n) (tx_ctl_nullify & ~tx_ctl_eop) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (tx_ctl_nullify & ~tx_ctl_eop) == '0);
   a_tx_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     !tx_ctl_valid |-> (tx_ctl_sop == '0) && (tx_ctl_eop == '0));
 
   // Start and end pairing per segment
@@ -112,53 +124,53 @@ module edy_tx_arb_chk
   end
 
   a_sop_eop_pairs :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_ctl_valid |-> pair_ok);
+  assert property (@(posedge clk) disable iff (!armed) tx_ctl_valid |-> pair_ok);
   a_start_on_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     tx_ctl_valid && !in_tlp |-> tx_ctl_sop[0] || (tx_ctl_sop[1] && !tx_ctl_eop[0]));
 
   // Row pops
   a_oq_pop_order :
-  assert property (@(posedge clk) disable iff (!rst_n) oq_tx_row_pop[1] |-> oq_tx_row_pop[0]);
+  assert property (@(posedge clk) disable iff (!armed) oq_tx_row_pop[1] |-> oq_tx_row_pop[0]);
   a_oq_pop_present :
-  assert property (@(posedge clk) disable iff (!rst_n) (oq_tx_row_pop & ~oq_tx_row_valid) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (oq_tx_row_pop & ~oq_tx_row_valid) == '0);
   a_rw_pop_order :
-  assert property (@(posedge clk) disable iff (!rst_n) rw_tx_row_pop[1] |-> rw_tx_row_pop[0]);
+  assert property (@(posedge clk) disable iff (!armed) rw_tx_row_pop[1] |-> rw_tx_row_pop[0]);
   a_rw_pop_present :
-  assert property (@(posedge clk) disable iff (!rst_n) (rw_tx_row_pop & ~rw_tx_row_valid) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (rw_tx_row_pop & ~rw_tx_row_valid) == '0);
   a_lcq_pop_order :
-  assert property (@(posedge clk) disable iff (!rst_n) lcq_tx_row_pop[1] |-> lcq_tx_row_pop[0]);
+  assert property (@(posedge clk) disable iff (!armed) lcq_tx_row_pop[1] |-> lcq_tx_row_pop[0]);
   a_lcq_pop_present :
-  assert property (@(posedge clk) disable iff (!rst_n) (lcq_tx_row_pop & ~lcq_tx_row_valid) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (lcq_tx_row_pop & ~lcq_tx_row_valid) == '0);
 
   // Abort path
   a_abort_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) rw_tx_abort_valid != 2'b10);
+  assert property (@(posedge clk) disable iff (!armed) rw_tx_abort_valid != 2'b10);
   a_abort_pop_order :
-  assert property (@(posedge clk) disable iff (!rst_n) abt_pop != 2'b10);
+  assert property (@(posedge clk) disable iff (!armed) abt_pop != 2'b10);
   a_abort_pop_present :
-  assert property (@(posedge clk) disable iff (!rst_n) (abt_pop & ~abt_valid) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (abt_pop & ~abt_valid) == '0);
   a_abort_down_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) err_tx_down |-> abt_lane == '0);
+  assert property (@(posedge clk) disable iff (!armed) err_tx_down |-> abt_lane == '0);
   // With infinite completion credit nothing holds a waiting abort back
   a_abort_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     abt_valid[0] && !open_valid && !err_tx_down && !drop_go && ctl_tx_credit.cplh_inf &&
     sched_room |-> abt_lane[0]);
   a_abort_no_open_after :
-  assert property (@(posedge clk) disable iff (!rst_n) abt_lane[0] |=> !open_valid);
+  assert property (@(posedge clk) disable iff (!armed) abt_lane[0] |=> !open_valid);
   a_abort_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     abt_lane[0] && abt_valid[1] && ctl_tx_credit.cplh_inf |-> abt_lane[1]);
 
   // Down side: the posted queue is left alone and nothing new starts
   a_down_no_posted_take :
-  assert property (@(posedge clk) disable iff (!rst_n) err_tx_down |-> !tx_oq_post_ready);
+  assert property (@(posedge clk) disable iff (!armed) err_tx_down |-> !tx_oq_post_ready);
   a_down_no_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     err_tx_down |-> !split_start && !drop_go && (starts == '0));
   a_idle_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_err_idle |-> !open_valid && !in_tlp);
+  assert property (@(posedge clk) disable iff (!armed) tx_err_idle |-> !open_valid && !in_tlp);
 
   // Credits seen at the port, rebuilt from the headers that leave
   logic [N_CLASS-1:0][ HDR_CRED_W-1:0] hdr_used;
@@ -242,7 +254,7 @@ module edy_tx_arb_chk
   end
 
   a_credit_limit :
-  assert property (@(posedge clk) disable iff (!rst_n) !credit_fault);
+  assert property (@(posedge clk) disable iff (!armed) !credit_fault);
 
   // Posted writes start in sequence order
   logic posted_start;
@@ -261,22 +273,22 @@ module edy_tx_arb_chk
       (head_cand[SRC_ATM].seq == issue_next && head_cand[SRC_OQ].seq == issue_next + 1'b1);
 
   a_posted_in_order_oq :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     oq_start && !atm_start |-> head_cand[SRC_OQ].seq == issue_next);
   a_posted_in_order_atm :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     atm_start && !oq_start |-> head_cand[SRC_ATM].seq == issue_next);
   a_posted_pair_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) oq_start && atm_start |-> pair_in_order);
+  assert property (@(posedge clk) disable iff (!armed) oq_start && atm_start |-> pair_in_order);
   a_head_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (head_pop & ~head_valid) == '0);
+  assert property (@(posedge clk) disable iff (!armed) (head_pop & ~head_valid) == '0);
   a_posted_not_stale :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     !err_tx_down && head_valid[SRC_OQ] |-> $signed(
       head_cand[SRC_OQ].seq - issue_next
   ) >= 0);
   a_posted_sent_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !err_tx_down && !$past(
+  assert property (@(posedge clk) disable iff (!armed) !err_tx_down && !$past(
       err_tx_down
   ) |-> (tx_posted_sent - $past(
       tx_posted_sent
@@ -285,7 +297,7 @@ module edy_tx_arb_chk
   // Requests and completions wait for their stamp
   for (genvar s = int'(SRC_TRK); s < N_SRC; s++) begin : g_stamp
     a_stamp_sent :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
       !err_tx_down && head_pop[s] && !head_cand[s].no_stamp
       |-> $signed(
         tx_posted_sent - head_cand[s].seq
@@ -310,22 +322,22 @@ module edy_tx_arb_chk
   end
 
   a_posted_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) posted_wait < WAIT_W'(POSTED_WAIT_MAX));
+  assert property (@(posedge clk) disable iff (!armed) posted_wait < WAIT_W'(POSTED_WAIT_MAX));
 
   // Cover points
   c_abort_pair :
-  cover property (@(posedge clk) disable iff (!rst_n) abt_lane == 2'b11);
+  cover property (@(posedge clk) disable iff (!armed) abt_lane == 2'b11);
   c_two_starts :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!armed)
     tx_ctl_valid && ctl_tx_ready && tx_ctl_sop == 2'b11);
   c_nullify :
-  cover property (@(posedge clk) disable iff (!rst_n) tx_ctl_valid && (tx_ctl_nullify != '0));
+  cover property (@(posedge clk) disable iff (!armed) tx_ctl_valid && (tx_ctl_nullify != '0));
   c_split :
-  cover property (@(posedge clk) disable iff (!rst_n) split_start && !head_pop[SRC_OQ]);
+  cover property (@(posedge clk) disable iff (!armed) split_start && !head_pop[SRC_OQ]);
   c_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) drop_go);
+  cover property (@(posedge clk) disable iff (!armed) drop_go);
   c_posted_pair :
-  cover property (@(posedge clk) disable iff (!rst_n) oq_start && atm_start);
+  cover property (@(posedge clk) disable iff (!armed) oq_start && atm_start);
 
   logic unused_inputs;
   assign unused_inputs = ^{oq_tx_post_valid, cfg_tx, tx_rw_abort_ready};
@@ -366,7 +378,7 @@ module edy_tx_arb_chk
   end
 
   a_posted_not_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
     posted_blocked |-> posted_block_count < 5'(POSTED_BLOCK_MAX));
 
   // Only the posted sources are read

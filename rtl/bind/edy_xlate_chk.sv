@@ -22,6 +22,18 @@ module edy_xlate_chk
     input logic       [          15:0]            far_bdf_s1
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   localparam int unsigned SEG_LOG2 = BAR2_LOG2 - 1 - $clog2(N_LUT);
   localparam int unsigned LATENCY = 3;
   // The state a TLP was compared with is two cycles older than its output
@@ -35,7 +47,7 @@ module edy_xlate_chk
   end
 
   a_read_zero_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !read_prev |-> xl_regs_rdata == '0);
+  assert property (@(posedge clk) disable iff (!armed) !read_prev |-> xl_regs_rdata == '0);
 
   for (genvar lane = 0; lane < N_SLOT; lane++) begin : g_lane
     xl_slot_t                              out;
@@ -81,27 +93,27 @@ module edy_xlate_chk
     // The carry test of the last dword takes a good header's extent of at most
     // 1024 dwords
     a_extent_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         rxp_xl_slot[lane].hdr_valid && !rxp_xl_slot[lane].info.bad |->
         rxp_xl_slot[lane].info.extent_dw >= 11'd1 && rxp_xl_slot[lane].info.extent_dw <= 11'd1024);
 
     // Fixed latency, rows and ends unchanged
     a_header_latency :
-    assert property (@(posedge clk) disable iff (!rst_n) out.hdr_valid == $past(
+    assert property (@(posedge clk) disable iff (!armed) out.hdr_valid == $past(
         rxp_xl_slot[lane].hdr_valid, LATENCY
     ));
     a_row_valid_latency :
-    assert property (@(posedge clk) disable iff (!rst_n) out.row_valid == $past(
+    assert property (@(posedge clk) disable iff (!armed) out.row_valid == $past(
         rxp_xl_slot[lane].row_valid, LATENCY
     ));
     a_eop_latency :
-    assert property (@(posedge clk) disable iff (!rst_n) {out.eop, out.eop_bad} == $past(
+    assert property (@(posedge clk) disable iff (!armed) {out.eop, out.eop_bad} == $past(
         {rxp_xl_slot[lane].eop, rxp_xl_slot[lane].eop_bad}, LATENCY
     ));
 
     for (genvar row = 0; row < ROWS_PER_SLOT; row++) begin : g_row
       a_row_unchanged :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!armed)
           out.row_valid[row] |-> out.row[row] == $past(
           rxp_xl_slot[lane].row[row], LATENCY
       ));
@@ -109,61 +121,61 @@ module edy_xlate_chk
 
     // No crossing TLP leaves with an address outside its translated range
     a_cross_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         out.hdr_valid && out.dest == DEST_CROSS |->
         first >= range_low && last < range_high);
 
     a_cross_far_ok :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         out.hdr_valid && out.dest == DEST_CROSS |-> $past(
         far_ok_s1, COMPARE_AGE
     ));
 
     a_cross_posted_requester :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         out.hdr_valid && out.dest == DEST_CROSS && posted |->
         out.info.hdr.req_id == $past(
         far_bdf_s1, COMPARE_AGE
     ) && out.info.hdr.tag == '0 && !out.info.hdr.td);
 
     a_cross_format :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         out.hdr_valid && out.dest == DEST_CROSS |->
         out.info.hdr.fmt[0] == (out.info.hdr.addr[63:32] != '0));
 
     a_cross_bar2 :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         out.hdr_valid && out.dest == DEST_CROSS |-> out.info.bar == 3'd2 && !out.info.bad);
 
     a_reject_status :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         out.hdr_valid && out.dest == DEST_REJECT |->
         out.rej_status == CPL_UR || out.rej_status == CPL_CA);
 
     a_completion_dest :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         out.hdr_valid && (out.info.kind == KIND_CPL || out.info.kind == KIND_CPLD) |->
         out.dest == (out.info.bad ? DEST_DROP : DEST_CPL));
 
     a_bad_dropped :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         out.hdr_valid && out.info.bad |-> out.dest == DEST_DROP && lane_xl_evt[lane].valid);
 
     a_rejects_logged :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         out.hdr_valid && out.dest == DEST_REJECT |-> lane_xl_evt[lane].valid);
 
     // Events leave with the end of their TLP, and never for one bad at its
     // end whose header was good
     a_event_at_end :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         xl_err_evt[lane].valid |-> out.eop && !(out.eop_bad && out.hdr_valid && !out.info.bad));
 
     c_cross_window :
-    cover property (@(posedge clk) disable iff (!rst_n)
+    cover property (@(posedge clk) disable iff (!armed)
         out.hdr_valid && out.dest == DEST_CROSS && !out.lut_hit);
     c_cross_lookup :
-    cover property (@(posedge clk) disable iff (!rst_n)
+    cover property (@(posedge clk) disable iff (!armed)
         out.hdr_valid && out.dest == DEST_CROSS && out.lut_hit);
   end
 
