@@ -29,8 +29,10 @@ SIM_COCOTB_ENV = PYGPI_PYTHON_BIN='$(shell $(COCOTB_CONFIG) --python-bin)' \
 SIM_ASSERT_FAIL = [ProcAssertFail]
 
 # Random start state for SIM_RUN and SIM_COCOTB; append the module name of
-# the design under test
-SIM_RANDOM_START = --two-state=random:$(SIM_SEED) --two-state-module
+# the design under test. The top-level runner sets SIM_START_SEED to the
+# field {start_seed} and fills in each test module's own seed.
+SIM_START_SEED ?= $(SIM_SEED)
+SIM_RANDOM_START = --two-state=random:$(SIM_START_SEED) --two-state-module
 
 # Elaboration check
 # Synthesis lint refuses latches, combinational loops and undriven or
