@@ -39,6 +39,20 @@ module edy_xlate_chk
   // The state a TLP was compared with is two cycles older than its output
   localparam int unsigned COMPARE_AGE = 2;
 
+  // The latency checks look LATENCY edges back, and that history is only
+  // meaningful once LATENCY edges have passed since reset ended
+  localparam int unsigned SINCE_W = $clog2(LATENCY + 1);
+
+  logic [SINCE_W-1:0] since_reset_q;
+  logic               settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset_q <= '0;
+    else if (since_reset_q != SINCE_W'(LATENCY)) since_reset_q <= since_reset_q + 1'b1;
+  end
+
+  assign settled = armed && since_reset_q == SINCE_W'(LATENCY);
+
   logic read_prev;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,21 +113,25 @@ module edy_xlate_chk
 
     // Fixed latency, rows and ends unchanged
     a_header_latency :
-    assert property (@(posedge clk) disable iff (!armed) out.hdr_valid == $past(
+    assert property (@(posedge clk) disable iff (!settled) out.hdr_valid == $past(
         rxp_xl_slot[lane].hdr_valid, LATENCY
     ));
     a_row_valid_latency :
-    assert property (@(posedge clk) disable iff (!armed) out.row_valid == $past(
+    assert property (@(posedge clk) disable iff (!settled) out.row_valid == $past(
         rxp_xl_slot[lane].row_valid, LATENCY
     ));
     a_eop_latency :
-    assert property (@(posedge clk) disable iff (!armed) {out.eop, out.eop_bad} == $past(
+    assert property (@(posedge clk) disable iff (!settled) {out.eop, out.eop_bad} == $past(
         {rxp_xl_slot[lane].eop, rxp_xl_slot[lane].eop_bad}, LATENCY
     ));
 
+    a_quiet_after_reset :
+    assert property (@(posedge clk) disable iff (!armed)
+        !settled |-> !out.hdr_valid && out.row_valid == '0);
+
     for (genvar row = 0; row < ROWS_PER_SLOT; row++) begin : g_row
       a_row_unchanged :
-      assert property (@(posedge clk) disable iff (!armed)
+      assert property (@(posedge clk) disable iff (!settled)
           out.row_valid[row] |-> out.row[row] == $past(
           rxp_xl_slot[lane].row[row], LATENCY
       ));
