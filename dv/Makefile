@@ -9,6 +9,8 @@ include $(ROOT)/tools/tools.mk
 
 BUILD_DIR ?= $(ROOT)/build/dv
 SEED ?= 1
+# Seed of the random start state: a number, or name for one derived from each module's name
+START_SEED ?= name
 TESTS ?= test_smoke test_targets $(filter-out test_smoke test_targets,$(basename $(notdir $(wildcard $(ROOT)/dv/tests/test_*.py))))
 TESTCASE ?=
 JOBS ?= $(shell nproc)
@@ -25,10 +27,13 @@ FILELISTS ?= $(ROOT)/rtl/edy_ntb.f $(wildcard $(ROOT)/rtl/sim/sim.f) \
   $(wildcard $(ROOT)/rtl/edy_ntb_bind.f)
 BINDS ?= $(if $(wildcard $(ROOT)/rtl/edy_ntb_bind.f),,rtl/bind/*.sv)
 
-RUN = $(PYTHON) $(ROOT)/dv/run/run.py --build-dir $(MODEL_DIR) --seed $(SEED) \
+RUN = $(PYTHON) $(ROOT)/dv/run/run.py --build-dir $(MODEL_DIR) --seed $(SEED) --start-seed $(START_SEED) \
   $(addprefix --filelist ,$(FILELISTS)) $(if $(BINDS),$(foreach bind,$(BINDS),--bind '$(bind)'),--bind '') \
   $(addprefix --param ,$(PARAMS)) $(if $(TESTCASE),--testcase $(TESTCASE)) \
   $(if $(filter 1,$(COVERAGE)),--coverage) $(if $(filter 1,$(WAVES)),--waves)
+
+# Modules that make test also runs on the simulator of the make include
+SIM_TESTS := test_smoke test_reset test_regs test_linkdown test_atomics_protocol test_later
 
 # Tests that also run at both ends of every parameter range. Each must read CAPS or the
 # build parameters, so it exercises the end it runs at.
@@ -42,7 +47,7 @@ empty :=
 comma := ,
 ENDS_CASES := $(subst $(empty) $(empty),$(comma),$(strip $(ENDS_TESTS)))
 
-.PHONY: build test smoke targets coverage sim-test params-ends ends-min ends-max ends-one clean
+.PHONY: build test smoke targets coverage sim-test sim-subset params-ends ends-min ends-max ends-one clean
 
 # Verilator model, built once per parameter set
 build:
@@ -65,10 +70,15 @@ coverage:
 	verilator_coverage --write-info $(BUILD_DIR)/$(PARAM_TAG)_cov/coverage.info \
 	  $(BUILD_DIR)/$(PARAM_TAG)_cov/coverage_*.dat
 
-# The same modules on the simulator that the make include names
+# The same modules on the simulator that the make include names, from the
+# random start state of each module's own start seed
+sim-test: SIM_START_SEED = {start_seed}
 sim-test:
 	SIM_COCOTB="$(SIM_COCOTB) $(if $(SIM_RANDOM_START),$(SIM_RANDOM_START) edy_ntb)" \
 	  SIM_COCOTB_ENV="$(SIM_COCOTB_ENV)" SIM_ASSERT_FAIL="$(SIM_ASSERT_FAIL)" $(RUN) ext $(TESTS)
+
+sim-subset:
+	$(MAKE) sim-test TESTS="$(SIM_TESTS)"
 
 # ENDS_TESTS at both ends of every parameter range, the two ends side by side
 params-ends:

@@ -9,6 +9,7 @@ import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
+import zlib
 from pathlib import Path
 
 
@@ -27,6 +28,11 @@ def read_known_failures(path):
     return known
 
 
+def start_seed(name):
+    """Seed of the random start state of a unit testbench, derived from its name."""
+    return zlib.crc32(name.encode()) % 9999 + 1
+
+
 def find_targets(root):
     """Name, command, whether it can run, and the folders that hold its results files."""
     dv_makefile = root / "dv" / "Makefile"
@@ -34,20 +40,27 @@ def find_targets(root):
     build = root / "build"
     targets = [("top", ["make", "-C", "dv", "test"], dv_makefile.exists(), [build / "dv" / "default"])]
 
-    # The smoke test also runs on the simulator of the make include
+    # A subset of the top-level tests also runs on the simulator of the make include
     simulator_dir = build / "test" / "simulator"
-    command = ["make", "-C", "dv", "sim-test", "TESTS=test_smoke", f"BUILD_DIR={simulator_dir}"]
-    targets.append(("top-simulator", command, "sim-test:" in dv_rules, [simulator_dir]))
+    command = ["make", "-C", "dv", "sim-subset", f"BUILD_DIR={simulator_dir}"]
+    targets.append(("top-simulator", command, "sim-subset:" in dv_rules, [simulator_dir]))
 
     # A subset of the top-level tests at both ends of every parameter range
     ends_dir = build / "dv" / "ends"
     targets.append(("top-ends", ["make", "-C", "dv", "params-ends", f"ENDS_DIR={ends_dir}"],
                     "params-ends:" in dv_rules, [ends_dir]))
 
+    # Every unit testbench from a random start state of its own seed, and on the
+    # simulator of the make include where the unit has a sim-test goal
     for makefile in sorted((root / "dv" / "unit").glob("*/Makefile")):
         name = makefile.parent.name
-        targets.append((f"unit/{name}", ["make", "-C", str(makefile.parent)], True,
+        seed = f"START_SEED={start_seed(name)}"
+        targets.append((f"unit/{name}", ["make", "-C", str(makefile.parent), seed], True,
                         [build / "unit" / name, makefile.parent]))
+        rules = makefile.read_text()
+        if "sim-test:" in rules or "simulator.mk" in rules:
+            targets.append((f"unit-simulator/{name}", ["make", "-C", str(makefile.parent), "sim-test", seed],
+                            True, [build / "unit" / name]))
     if list((root / "dv" / "model").glob("test_*.py")):
         results = build / "test" / "model.xml"
         command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", f"--junitxml={results}",
@@ -140,11 +153,16 @@ def main():
             print(f"{name}: exit {code} after {seconds:.0f} s", flush=True)
 
     # Collect results, each target from its own folders; the parameter set of a
-    # build folder goes in front of its test names
+    # build folder, or the simulator, goes in front of its test names
     cases = {name: [] for name in outcomes}
     for name in outcomes:
         for path in result_files(places[name], since):
+            # A unit's folder also holds the results of its run on the simulator
+            if name.startswith("unit") and ("simulator" in path.parts) != name.startswith("unit-simulator/"):
+                continue
             prefix = f"{path.parent.name}." if name == "top-ends" else ""
+            if "simulator" in name:
+                prefix = "simulator."
             cases[name].extend(read_cases(path, prefix))
 
     passed = skipped = known_seen = 0

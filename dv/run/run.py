@@ -9,6 +9,7 @@ import shlex
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
+import zlib
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -117,6 +118,13 @@ def modules_holding(modules, names):
     return held
 
 
+def start_seed(args, module):
+    """Seed of the random start state: the given number, or one derived from the module name"""
+    if args.start_seed == "name":
+        return zlib.crc32(module.encode()) % 9999 + 1
+    return int(args.start_seed) if args.start_seed else args.seed
+
+
 def python_path():
     paths = [str(DV), str(DV / "tests")]
     if os.environ.get("PYTHONPATH"):
@@ -162,7 +170,9 @@ def verilator_test(args, params, modules):
         results = args.build_dir / f"results_{module}.xml"
         if results.exists():
             results.unlink()
-        plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{args.seed}"]
+        seed = start_seed(args, module)
+        print(f"{module}: start seed {seed}", flush=True)
+        plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
         if args.coverage:
             plusargs.append(f"+verilator+coverage+file+{args.build_dir}/coverage_{module}.dat")
         try:
@@ -191,6 +201,8 @@ def parallel_test(args, params, modules):
     """Every module in a simulator of its own, args.parallel at a time, each log printed whole."""
     command = [sys.executable, str(Path(__file__).resolve()), "--build-dir", str(args.build_dir),
                "--seed", str(args.seed)]
+    if args.start_seed:
+        command += ["--start-seed", args.start_seed]
     command += [f"--param={name}={value}" for name, value in params.items()]
     if args.testcase:
         command += ["--testcase", args.testcase]
@@ -242,7 +254,11 @@ def external_test(args, params, modules):
         if args.testcase:
             names = [re.escape(name.strip()) for name in args.testcase.split(",") if name.strip()]
             run_env["COCOTB_TEST_FILTER"] = rf"\.({'|'.join(names)})$"
-        full = command + ["-f", str(flat), "--top", TOP]
+        # The command may carry a {start_seed} field for the random start state
+        seed = start_seed(args, module)
+        print(f"{module}: start seed {seed}", flush=True)
+        full = [part.replace("{start_seed}", str(seed)) for part in command]
+        full += ["-f", str(flat), "--top", TOP]
         full += [f"-G{name}={value}" for name, value in params.items()]
         print(" ".join(shlex.quote(part) for part in full), flush=True)
         run = subprocess.run(full, env=run_env, cwd=args.build_dir, check=False, stdout=subprocess.PIPE,
@@ -268,6 +284,8 @@ def main():
                         help="glob of bound checker files added to the build")
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--start-seed", default="",
+                        help="seed of the random start state, or 'name' for one per module; --seed by default")
     parser.add_argument("--testcase", default="", help="test names, separated by commas")
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--waves", action="store_true")

@@ -39,18 +39,15 @@ formal:
 	mkdir -p $(BUILD_DIR)
 	cd $(CURDIR)/formal && sby -f -d $(BUILD_DIR)/formal lock.sby
 
-# The default build on the simulator of the make include, four-state, outside the default run
+# The default build on the simulator of the make include, with the bound
+# checker that holds the concurrent form of the formal properties
 SIM_DIR := $(BUILD_DIR)/simulator
 SIM_SOURCES := $(addprefix $(REPO)/,rtl/pkg/edy_pkg.sv rtl/np/edy_lock_buf.sv rtl/np/edy_lock_in.sv \
   rtl/np/edy_lock_park.sv rtl/np/edy_lock.sv rtl/bind/edy_lock_chk.sv)
-
-sim-test:
-	mkdir -p $(SIM_DIR)
-	rm -f $(SIM_DIR)/results.xml
-	printf '%s\n' $(SIM_SOURCES) > $(SIM_DIR)/files.f
-	cd $(SIM_DIR) && env $(SIM_COCOTB_ENV) COCOTB_TEST_MODULES=test_lock COCOTB_TOPLEVEL=edy_lock \
-	  TOPLEVEL_LANG=verilog COCOTB_RESULTS_FILE=$(SIM_DIR)/results.xml LOCK_ENTRIES=$(LOCKS_lock32) \
-	  LOCK_TESTS='$(or $(TESTS),$(TESTS_lock32))' \
-	  PYTHONPATH=$(CURDIR):$(REPO)/dv/unit/np_track:$(REPO)/dv/unit/xlate \
-	  $(SIM_COCOTB) -f $(SIM_DIR)/files.f --top edy_lock > $(SIM_DIR)/sim.log 2>&1
-	python3 $(REPO)/dv/unit/np_track/check_results.py $(SIM_DIR)/results.xml
+SIM_TOP := edy_lock
+SIM_DUT := edy_lock
+SIM_MODULES := test_lock
+SIM_PATH := $(CURDIR):$(REPO)/dv/unit/np_track:$(REPO)/dv/unit/xlate
+SIM_PARAMS := -GN_LOCK=$(LOCKS_lock32)
+SIM_VARS := LOCK_ENTRIES=$(LOCKS_lock32) LOCK_TESTS='$(or $(TESTS),$(TESTS_lock32))'
+include $(REPO)/dv/unit/simulator.mk

@@ -12,7 +12,7 @@ VERILOG_SOURCES := $(addprefix $(REPO)/,rtl/pkg/edy_pkg.sv rtl/np/edy_lock_buf.s
   rtl/np/edy_lock_park.sv rtl/np/edy_lock.sv rtl/bind/edy_lock_chk.sv)
 COMPILE_ARGS += --assert -Wno-fatal -GN_LOCK=$(LOCK_ENTRIES) --x-assign unique --x-initial unique
 # Flops start from random values
-SEED ?= 1
-PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+START_SEED ?= 1
+PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(START_SEED)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

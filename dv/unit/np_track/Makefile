@@ -39,3 +39,21 @@ $(CONFIGS) timeout64 atomics:
 	$(MAKE) -f $(CURDIR)/cocotb.mk NP_TAGS=$(TAGS_$@) QUAR_LOG2=$(QUAR_LOG2) NP_TESTS='$(TESTS_$@)' \
 	  SIM_BUILD=$(BUILD_DIR)/$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results.xml
 	python3 $(CURDIR)/check_results.py $(BUILD_DIR)/$@/results.xml
+
+# The default tag count on the simulator of the make include, without the two
+# longest tests, which take over a minute there
+include $(REPO)/tools/tools.mk
+
+TESTS_simulator := $(filter-out test_reads_every_size test_tag_quarantine,$(TESTS_tags256))
+
+SIM_DIR := $(BUILD_DIR)/simulator
+SIM_SOURCES := $(addprefix $(REPO)/,rtl/common/edy_ram_pkg.sv rtl/common/edy_ram_macro.sv \
+  rtl/common/edy_ram_sp.sv rtl/common/edy_fifo.sv $(shell cat $(REPO)/rtl/np/np.f) \
+  rtl/common/edy_atomic_alu.sv $(shell cat $(REPO)/rtl/np/np_chk.f))
+SIM_TOP := edy_np_path
+SIM_DUT := edy_np_path
+SIM_MODULES := test_np_track
+SIM_PATH := $(CURDIR):$(REPO)/dv/unit/xlate
+SIM_PARAMS := -DEDY_RAM_BEHAVIOURAL -GN_TAG=$(TAGS_tags256) -GQUAR_LOG2=$(QUAR_LOG2)
+SIM_VARS := NP_TAGS=$(TAGS_tags256) QUAR_LOG2=$(QUAR_LOG2) NP_TESTS='$(TESTS_simulator)'
+include $(REPO)/dv/unit/simulator.mk

@@ -15,7 +15,7 @@ VERILOG_SOURCES := $(addprefix $(REPO)/,rtl/common/edy_ram_pkg.sv rtl/common/edy
 COMPILE_ARGS += --assert -Wno-fatal -DEDY_RAM_BEHAVIOURAL -GN_TAG=$(NP_TAGS) -GQUAR_LOG2=$(QUAR_LOG2) \
   --x-assign unique --x-initial unique
 # Flops and RAMs start from random values
-SEED ?= 1
-PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+START_SEED ?= 1
+PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(START_SEED)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -23,3 +23,16 @@ random-start:
 	    && $(CHECK_RESULTS) $$results || status=1; \
 	done; \
 	exit $$status
+
+# Register file, doorbells and error unit on the simulator of the make include
+include $(REPO)/tools/tools.mk
+
+SIM_DIR := $(BUILD_DIR)/simulator
+SIM_SOURCES := $(REPO)/rtl/pkg/edy_pkg.sv \
+  $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/regs/regs.f $(REPO)/rtl/regs/regs_chk.f)) \
+  $(REPO)/dv/unit/regs/edy_regs_tb.sv
+SIM_TOP := edy_regs_tb
+SIM_DUT := edy_regs_tb
+SIM_MODULES := test_regs,test_doorbell
+SIM_PATH := $(CURDIR):$(REPO)/dv/unit/xlate
+include $(REPO)/dv/unit/simulator.mk

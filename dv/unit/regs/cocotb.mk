@@ -13,5 +13,8 @@ VERILOG_SOURCES := $(REPO)/rtl/pkg/edy_pkg.sv \
   $(REPO)/dv/unit/regs/edy_regs_tb.sv
 EXTRA_ARGS += --assert -Wno-fatal
 COMPILE_ARGS += --x-initial unique
+# Flops start from random values; the random-start goal of the Makefile sets its own seeds
+START_SEED ?= 1
+COCOTB_PLUSARGS ?= +verilator+rand+reset+2 +verilator+seed+$(START_SEED)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

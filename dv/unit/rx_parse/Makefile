@@ -16,8 +16,8 @@ COCOTB_RESULTS_FILE = $(BUILD_DIR)/results.xml
 COMPILE_ARGS += --assert -Wno-fatal -Wno-lint -Wno-style
 # Registers without reset start from random values
 COMPILE_ARGS += --x-assign unique --x-initial unique
-COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(RANDOM_SEED)
-RANDOM_SEED ?= 1
+START_SEED ?= 1
+COCOTB_PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(START_SEED)
 
 # Line, branch and toggle coverage into BUILD_DIR/coverage.dat
 ifeq ($(RTL_COVERAGE),1)
@@ -27,3 +27,15 @@ endif
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+# The same tests on the simulator of the make include
+REPO := $(REPO_ROOT)
+include $(REPO)/tools/tools.mk
+
+SIM_DIR := $(BUILD_DIR)/simulator
+SIM_SOURCES := $(VERILOG_SOURCES)
+SIM_TOP := edy_rx_parse
+SIM_DUT := edy_rx_parse
+SIM_MODULES := test_rx_parse
+SIM_PATH := $(CURDIR)
+include $(REPO)/dv/unit/simulator.mk

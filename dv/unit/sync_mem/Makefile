@@ -9,7 +9,7 @@ KIB_kib128 := 128
 KIB_kib16 := 16
 KIB_kib256 := 256
 
-.PHONY: all sim $(CONFIGS)
+.PHONY: all $(CONFIGS)
 
 all:
 	$(MAKE) --jobs=$(JOBS) --keep-going $(CONFIGS)
@@ -24,11 +24,12 @@ $(CONFIGS):
 include $(REPO)/tools/tools.mk
 include $(CURDIR)/sources.mk
 
-sim:
-	mkdir -p $(BUILD_DIR)/sim
-	printf '%s\n' $(addprefix $(REPO)/,$(SYNC_TB_SOURCES)) > $(BUILD_DIR)/sim/files.f
-	cd $(BUILD_DIR)/sim && SYNC_KIB=128 COCOTB_TEST_MODULES=test_sync_mem COCOTB_TOPLEVEL=edy_sync_mem_tb \
-	  PYTHONPATH=$(CURDIR) COCOTB_RESULTS_FILE=$(BUILD_DIR)/sim/results.xml $(SIM_COCOTB_ENV) \
-	  $(SIM_COCOTB) -f files.f --top edy_sync_mem_tb > sim.log 2>&1
-	python3 $(REPO)/dv/unit/np_track/check_results.py $(BUILD_DIR)/sim/results.xml
+SIM_DIR := $(BUILD_DIR)/simulator
+SIM_SOURCES := $(addprefix $(REPO)/,$(SYNC_TB_SOURCES))
+SIM_TOP := edy_sync_mem_tb
+SIM_MODULES := test_sync_mem
+SIM_PATH := $(CURDIR)
+SIM_PARAMS := -GSYNC_KIB=128
+SIM_VARS := SYNC_KIB=128
+include $(REPO)/dv/unit/simulator.mk
 

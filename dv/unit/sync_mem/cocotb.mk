@@ -13,7 +13,7 @@ VERILOG_SOURCES := $(addprefix $(REPO)/,$(SYNC_TB_SOURCES))
 COMPILE_ARGS += --assert -Wno-fatal -Wno-lint -Wno-style -GSYNC_KIB=$(SYNC_KIB) \
   --x-assign unique --x-initial unique
 # Flops and RAMs start from random values
-SEED ?= 1
-PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
+START_SEED ?= 1
+PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(START_SEED)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -1,6 +1,6 @@
 # Unit testbenches of the egress arbiter and the local completion queue
 
-.PHONY: all tx_arb lcq
+.PHONY: all tx_arb lcq sim-test
 
 all:
 	status=0; \
@@ -10,3 +10,10 @@ all:
 
 tx_arb lcq:
 	$(MAKE) -f sim.mk UNIT=$@
+
+# Both on the simulator of the make include
+sim-test:
+	status=0; \
+	$(MAKE) -f sim.mk sim-test UNIT=tx_arb || status=1; \
+	$(MAKE) -f sim.mk sim-test UNIT=lcq || status=1; \
+	exit $$status

@@ -25,7 +25,19 @@ COMPILE_ARGS += --assert -Wno-fatal -Wno-lint -Wno-style
 # Flops start from random values on a fixed seed, so nothing can lean on a
 # start value that reset does not give
 EXTRA_ARGS += --x-assign unique --x-initial unique
-PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(or $(SEED),1)
+START_SEED ?= 1
+PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(START_SEED)
 export PYTHONPATH := $(CURDIR):$(PYTHONPATH)
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+REPO := $(REPO_ROOT)
+include $(REPO)/tools/tools.mk
+
+SIM_DIR := $(BUILD_DIR)/simulator
+SIM_SOURCES := $(VERILOG_SOURCES)
+SIM_TOP := edy_$(UNIT)
+SIM_DUT := edy_$(UNIT)
+SIM_MODULES := test_$(UNIT)
+SIM_PATH := $(CURDIR)
+include $(REPO)/dv/unit/simulator.mk

@@ -331,8 +331,9 @@ async def start(dut, seed, **options):
     bench.expected_mem = bytes(bench.mem)
     bench.atomic_olds = []
     dut.rst_n.value = 0
-    dut.tx_lcq_row_pop.value = 0
     bench.drive()
+    # The outputs are not reset yet, so no pop may follow them into the first cycle after reset
+    dut.tx_lcq_row_pop.value = 0
     await ClockCycles(dut.clk, 3)
     dut.rst_n.value = 1
     await bench.step(2)

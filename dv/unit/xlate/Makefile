@@ -13,6 +13,20 @@ $(addprefix nwin-,$(CONFIGS)): nwin-%:
 	  SIM_BUILD=$(BUILD_DIR)/nwin$* COCOTB_RESULTS_FILE=$(BUILD_DIR)/nwin$*/results.xml
 	python3 $(CURDIR)/check_results.py $(BUILD_DIR)/nwin$*/results.xml
 
+# Eight windows on the simulator of the make include
+include $(REPO)/tools/tools.mk
+
+SIM_DIR := $(BUILD_DIR)/simulator
+SIM_SOURCES := $(REPO)/rtl/pkg/edy_pkg.sv \
+  $(addprefix $(REPO)/,$(shell cat $(REPO)/rtl/xlate/xlate.f $(REPO)/rtl/xlate/xlate_chk.f))
+SIM_TOP := edy_xlate
+SIM_DUT := edy_xlate
+SIM_MODULES := test_xlate
+SIM_PATH := $(CURDIR)
+SIM_PARAMS := -GN_WIN=8 -GN_LUT=128
+SIM_VARS := N_WIN=8 N_LUT=128
+include $(REPO)/dv/unit/simulator.mk
+
 # Bounded proof of the translated range, outside the default run
 .PHONY: formal
 
