@@ -172,6 +172,7 @@ def verilator_test(args, params, modules):
             results.unlink()
         seed = start_seed(args, module)
         print(f"{module}: start seed {seed}", flush=True)
+        (args.build_dir / f"start_seed_{module}.txt").write_text(f"{seed}\n")
         plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
         if args.coverage:
             plusargs.append(f"+verilator+coverage+file+{args.build_dir}/coverage_{module}.dat")

@@ -8,17 +8,19 @@ from pathlib import Path
 
 
 def results(folder):
-    """(module, test, verdict, seed, wall seconds, message) per test case of a build folder."""
+    """(module, test, verdict, seed, start seed, wall seconds, message) per test case of a build folder."""
     rows = []
     for path in sorted(Path(folder).glob("results_*.xml")):
         module = path.stem[len("results_"):]
+        start_file = Path(folder) / f"start_seed_{module}.txt"
+        start = start_file.read_text().strip() if start_file.exists() else "-"
         try:
             cases = list(ElementTree.parse(path).iter("testcase"))
         except ElementTree.ParseError as exc:
-            rows.append((module, "(results file)", "ERROR", "-", 0.0, f"unreadable: {exc}"))
+            rows.append((module, "(results file)", "ERROR", "-", start, 0.0, f"unreadable: {exc}"))
             continue
         if not cases:
-            rows.append((module, "(no tests)", "ERROR", "-", 0.0, "the module ran no test"))
+            rows.append((module, "(no tests)", "ERROR", "-", start, 0.0, "the module ran no test"))
         for case in cases:
             problem = case.find("failure")
             if problem is None:
@@ -30,8 +32,8 @@ def results(folder):
                 message = message[0] if message else ""
             properties = {item.get("name"): item.get("value") for item in case.iter("property")}
             seconds = float(case.get("time", 0) or 0)
-            rows.append((module, case.get("name", "?"), verdict, properties.get("random_seed", "-"), seconds,
-                         message))
+            rows.append((module, case.get("name", "?"), verdict, properties.get("random_seed", "-"), start,
+                         seconds, message))
     return rows
 
 
@@ -49,8 +51,8 @@ def main():
             failed += 1
             continue
         name_width = max(len(row[1]) for row in rows)
-        for module, test, verdict, seed, seconds, message in rows:
-            line = f"  {verdict:5} {test:{name_width}}  seed {seed:>4} {seconds:7.1f} s  {module}"
+        for module, test, verdict, seed, start, seconds, message in rows:
+            line = f"  {verdict:5} {test:{name_width}}  seed {seed:>4} start {start:>4} {seconds:7.1f} s  {module}"
             print(line)
             if message:
                 print(f"        {message[:args.width]}")
