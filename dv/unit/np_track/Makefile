@@ -35,7 +35,9 @@ TAGS_tags512 := 512
 TAGS_timeout64 := 256
 TAGS_atomics := 256
 
+# An old results file would let the simulator's makefile skip the run, so it goes first
 $(CONFIGS) timeout64 atomics:
+	rm -f $(BUILD_DIR)/$@/results.xml
 	$(MAKE) -f $(CURDIR)/cocotb.mk NP_TAGS=$(TAGS_$@) QUAR_LOG2=$(QUAR_LOG2) NP_TESTS='$(TESTS_$@)' \
 	  SIM_BUILD=$(BUILD_DIR)/$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results.xml
 	python3 $(CURDIR)/check_results.py $(BUILD_DIR)/$@/results.xml

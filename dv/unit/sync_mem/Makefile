@@ -14,7 +14,9 @@ KIB_kib256 := 256
 all:
 	$(MAKE) --jobs=$(JOBS) --keep-going $(CONFIGS)
 
+# An old results file would let the simulator's makefile skip the run, so it goes first
 $(CONFIGS):
+	rm -f $(BUILD_DIR)/$@/results.xml
 	$(MAKE) -f $(CURDIR)/cocotb.mk SYNC_KIB=$(KIB_$@) \
 	  SIM_BUILD=$(BUILD_DIR)/$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results.xml
 	python3 $(REPO)/dv/unit/np_track/check_results.py $(BUILD_DIR)/$@/results.xml

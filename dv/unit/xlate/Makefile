@@ -8,7 +8,9 @@ CONFIGS ?= 2 8
 
 all: $(addprefix nwin-,$(CONFIGS))
 
+# An old results file would let the simulator's makefile skip the run, so it goes first
 $(addprefix nwin-,$(CONFIGS)): nwin-%:
+	rm -f $(BUILD_DIR)/nwin$*/results.xml
 	$(MAKE) -f $(CURDIR)/cocotb.mk N_WIN=$* N_LUT=$(if $(filter 2,$*),16,128) \
 	  SIM_BUILD=$(BUILD_DIR)/nwin$* COCOTB_RESULTS_FILE=$(BUILD_DIR)/nwin$*/results.xml
 	python3 $(CURDIR)/check_results.py $(BUILD_DIR)/nwin$*/results.xml
