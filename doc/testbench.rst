@@ -266,7 +266,9 @@ the parameter set.
    * - ``TESTCASE``
      - test names separated by commas; only the modules that hold them run
    * - ``SEED``
-     - random seed, 1 by default
+     - seed of the stimulus, 1 by default
+   * - ``START_SEED``
+     - seed of the random start state, or ``name`` (the default) for one derived from each module's name
    * - ``PARAMS``
      - parameters of the build, for example ``PARAMS="N_WIN=2 N_TAG=32"``
    * - ``COVERAGE=1``, ``WAVES=1``
@@ -281,5 +283,92 @@ the parameter set.
 ``make -C dv targets`` runs the throughput, latency and rate measurements,
 ``make -C dv params-ends`` runs the tests of ``ENDS_TESTS`` at both ends of
 every parameter range, ``make -C dv sim-test`` runs modules on the simulator
-named in ``tools/``, and ``make -C dv coverage`` writes Verilator line and
-branch coverage.
+named in ``tools/`` (``make -C dv sim-subset`` the modules of ``SIM_TESTS``),
+and ``make -C dv coverage`` writes Verilator line and branch coverage.
+
+Start state and seeds
+=====================
+
+Every test starts the bridge from random flop and RAM values, as a chip
+starts at power-up. The Verilator model is built with ``--x-assign unique
+--x-initial unique`` and run with ``+verilator+rand+reset+2``. The seed of
+that start state (``START_SEED``) is kept apart from the seed of the stimulus
+(``SEED``), so a test sends the same traffic from every start state.
+
+By default each top-level module gets its own start seed, the CRC-32 of its
+name modulo 9999, plus 1. One regression therefore covers as many start
+states as there are modules, and nothing runs twice. The runner prints the
+seed of each module, for example ``test_reset: start seed 7166``, and
+``make -C dv test TESTS=test_reset START_SEED=7166`` repeats that run. A
+number in ``START_SEED`` gives every module the same start state.
+
+The environment drives ``rst_n`` high and then low before the clock starts,
+so that its falling edge resets every flop at once. Verilator can still see a
+rising clock edge at time zero on the random start values of ``clk`` and
+``rst_n``, before the testbench has driven anything. Every bound checker is
+therefore armed by the first reset. It keeps one flop with an initial value,
+set while ``rst_n`` is low, and its properties are disabled until then. The
+RAM wrapper has no reset, so its checker skips the first two rising edges
+instead. These checker flops are the only place where we rely on initial
+values, which is acceptable because a checker is never taped out. A property
+that looks several cycles back, such as the fixed latency of translation,
+also waits until that history lies after reset.
+
+A testbench must drive its inputs to idle values before the edge at which it
+releases reset, and must not derive them from outputs of the design while it
+is still in reset. The simulator of ``tools/`` evaluates ``disable iff`` with
+the ``rst_n`` written right after an edge, so an input left over from the
+random outputs before reset is checked in the first cycle (``tools/README.rst``
+has the details).
+
+The unit testbenches take ``START_SEED`` as well, 1 by default. ``make test``
+gives each unit a start seed derived from the name of its folder in the same
+way (the lock stage runs as ``make -C dv/unit/lock START_SEED=2959``), while
+``make mutants`` runs them at 1, so that every mutant meets the start state
+that its row was written for. The register unit also runs
+``test_random_start`` at start seeds 1 to 4.
+
+What runs where
+===============
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Simulator
+     - Start seed
+     - Tests
+   * - ``make -C dv test``
+     - Verilator
+     - per module, from its name
+     - every module in ``dv/tests``
+   * - ``make -C dv params-ends``
+     - Verilator
+     - per module, from its name
+     - ``ENDS_TESTS`` at both ends of every parameter range
+   * - ``make -C dv sim-subset``
+     - the simulator of ``tools/``
+     - per module, from its name
+     - ``SIM_TESTS`` in ``dv/Makefile``
+   * - ``make -C dv/unit/UNIT``
+     - Verilator
+     - ``START_SEED``, from the unit's name in ``make test``
+     - every test of every configuration of the unit
+   * - ``make -C dv/unit/UNIT sim-test``
+     - the simulator of ``tools/``
+     - ``START_SEED``, from the unit's name in ``make test``
+     - the unit's default configuration
+   * - ``make mutants``
+     - Verilator
+     - 1
+     - the catching test of each row
+
+``make test`` runs all of these except the mutants. The ``sim-test`` goal of
+a unit runs its testbench with its bound checkers, which hold the concurrent
+form of the formal properties of the lock stage, the egress and translation,
+so every property of ``rtl/bind`` is checked on both simulators. The unit
+under test starts from random values there too, except the synchronization
+memory, which starts from X so that an unknown word that reaches a
+completion is seen. The read path leaves out its two longest tests
+(``test_reads_every_size`` and ``test_tag_quarantine``) on the simulator of
+``tools/``, because together they take over a minute there.

@@ -292,7 +292,8 @@ The proofs of the lock stage (line ownership, one atomic per line, same-line
 order, nothing lost or duplicated) are run by ``make formal`` and described,
 with their sizes and depths, in the formal proofs document. ``make -C dv/unit/lock
 sim-test`` runs the 32-entry tests on the simulator of the make include,
-four-state from the start.
+with the lock stage started from random values, and ``make test`` runs it
+too.
 
 Results
 -------

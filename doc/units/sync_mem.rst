@@ -162,7 +162,7 @@ returned word, every performed report and its cycle, and the memory contents at 
 are unknown until written, as the memory is not cleared. The bound checkers check one grant per
 bank, grants only to requesting ports, no grant in a write-back cycle, the full-write hold, the
 bypass, requests held until granted and granted within 24 cycles, and the port handshakes. The
-``sim`` goal runs the same tests at the default size on the four-state simulator, where an
+``sim-test`` goal runs the same tests at the default size on the four-state simulator, where an
 unknown RAM word that reached a returned byte would fail the test.
 
 =================================  ===========================================================

@@ -80,13 +80,17 @@ and the testbench in `doc/testbench.rst`.
 ## Build and test
 
 The test command is `make test`. It runs every unit testbench, the reference
-model's own checks, the top-level regression on Verilator, a subset of the
-top-level tests at both ends of every parameter range, and the smoke test on
-the simulator of `tools/`. Every test case is counted from its results file,
-and the closing line gives the number passed and failed. The tests listed in
-`dv/known_failures.txt` run but are counted apart, each with its reason. The
-top-level run also prints a table of every test with its verdict and first
-failure message.
+model's own checks, the top-level regression on Verilator and a subset of the
+top-level tests at both ends of every parameter range. On the simulator of
+`tools/` it runs every unit testbench with its bound checkers and the
+top-level modules of `SIM_TESTS` in `dv/Makefile`. The runs start the design
+from random values, and each top-level module and each unit testbench has a
+start seed of its own, derived from its name, so that one regression covers
+many start states (`doc/testbench.rst`, "Start state and seeds"). Every test
+case is counted from its results file, and the closing line gives the number
+passed and failed. The tests listed in `dv/known_failures.txt` run but are
+counted apart, each with its reason. The top-level run also prints a table of
+every test with its verdict and first failure message.
 
 | Target | What it does |
 |---|---|
@@ -176,6 +180,10 @@ passed all 23 of its runs before the lock and atomic RTL was written
 (`make model`, about five minutes) and was not run again. `make test`
 passed all 424 of its test cases in the last `.ci/run`, and
 `dv/known_failures.txt` lists no test. `make lint` and `make elab` are clean.
+Outside CI, the 94 top-level tests passed on Verilator with every module at
+start seed 2 and again at start seed 3, and on the simulator of `tools/`
+from each module's own start seed. Every unit testbench passed on Verilator
+at start seeds 1, 2 and 3.
 `make -C dv coverage` runs the top-level suite of the default build with
 Verilator's coverage and reaches 97.2% of the line points and 97.4% of the
 branch points of the RTL under `rtl/` (simulation models and bound checkers
@@ -203,9 +211,6 @@ Each line gives the issue and its reason.
   The formal proofs do not cover the invariant
   that every accepted non-posted request gets exactly one completion within
   the timeout bound, and the lock-stage proof is bounded at depth 14.
-- The bound checkers can fire at time 0 when Verilator starts from a random
-  state with a seed other than 1, because `rst_n` itself starts random. Every
-  run uses seed 1.
 - A write to `ERR_STATUS`, `ERR_FIRST` or `ERR_COUNT` takes effect when it
   leaves the local posted FIFO, so an error of a TLP that arrived just behind
   the write can be logged first and then cleared by it (stated in the
@@ -226,8 +231,9 @@ Each line gives the issue and its reason.
 - A read longer than the split limit is cut at 128-byte boundaries, so it may
   take one tag more than cutting from its start.
 - The lookup entries are flops with reset.
-- The simulator of `tools/` runs only the smoke test in CI. The whole suite
-  runs on Verilator.
+- The simulator of `tools/` runs six of the top-level test modules in CI,
+  because the whole top-level suite takes over ten minutes there, most of it
+  in `test_targets`. `make -C dv sim-test` runs all of them.
 - Only a subset of the top-level tests runs at the ends of the parameter
   ranges (`ENDS_TESTS` in `dv/Makefile`), and the unit testbenches cover the
   tag, window, lock and memory ends of their own units.
