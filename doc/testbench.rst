@@ -287,7 +287,15 @@ named in ``tools/`` (``make -C dv sim-subset`` the modules of ``SIM_TESTS``),
 and ``make coverage`` measures and checks coverage as described below.
 
 Coverage
-=
+========
+
+``make coverage`` builds the default top level a second time, with
+Verilator's line coverage, in ``build/dv/default_cov``. It runs the same test
+modules on it as the top-level run of ``make test`` and then checks the data
+with ``dv/run/check_coverage.py``. A failing test does not stop the check,
+because the test step reports it, and the check then takes whatever data the
+modules wrote.
+
 Line and branch coverage
 ------------------------
 
@@ -349,9 +357,6 @@ other. The test step keeps a model without coverage counters, and
 Verilator build and the second run, on the three cores that CI gives the step
 (``COVERAGE_JOBS``). The longest test module, ``test_targets``, sets the
 length of the run, so more cores would shorten it little.
-=======
-named in ``tools/`` (``make -C dv sim-subset`` the modules of ``SIM_TESTS``),
-and ``make -C dv coverage`` writes Verilator line and branch coverage.
 
 Start state and seeds
 =====================
