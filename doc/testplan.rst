@@ -104,6 +104,9 @@ Top-level tests
    * - An orphaned completion after the requester's link returns (R2-4)
      - ``test_r2_orphaned_completion``
      -
+   * - Link A bounces for four cycles with same-line atomics and a read parked behind a held emulated FetchAdd and reads of other lines past them; new requests at once: old ones never answered, new ones answered once, the parked line executes in arrival order
+     - ``test_requester_link_bounce_parked``
+     - ``top.link.event``
    * - Link down in mid-write at the source, the far TX nullifies (DR6)
      - ``test_dr6_link_down_mid_write``
      - ``plan.link.mid_tlp``

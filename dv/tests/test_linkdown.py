@@ -1,10 +1,11 @@
 """Link-down containment on either side."""
 
 from env.controller import Policy
-from model import Err
+from model import Err, Kind
 from model.regs import REG_ERR_STATUS, REG_ID
 from model.tlp import CPL_CA
 from bench import FAR, SIDES, case, random_bytes
+from test_atomics import FABRIC, LINE, AtomicBase
 from test_posted import WIN_OFFSET, PostedBase
 from test_reads import WIN_OFFSET as READ_OFFSET
 from test_reads import ReadBase
@@ -185,3 +186,131 @@ class LinkDownMidTlpBothSides(LinkDropBase):
             await self.quiet(timeout=60000)
             self.check_memory([source])
             await self.check_far_alive(source)
+
+
+def amount(value, size=8):
+    return value.to_bytes(size, "little")
+
+
+@case("test_requester_link_bounce_parked", timeout_us=30000)
+class RequesterLinkBounceParked(AtomicBase):
+    """Same-line atomics and a read of host A are parked behind an emulated FetchAdd whose read
+    host B holds, and reads of other lines pass them. Link A drops for four cycles, and host A
+    sends new requests at once. No old request is answered, each new one gets exactly one
+    completion with its own value, and the parked atomics still execute in arrival order."""
+
+    bounce_cycles = 4
+    line = 0x1000
+    passing_base = 0x2000
+    new_read_base = 0x3000
+    new_atomic_base = 0x4000
+
+    async def scenario(self):
+        await self.setup(hold=True)
+        far_host = self.far_hosts["a"]
+        catcher = self.catchers["a"]
+        line = self.line
+        shadow = self.shadow_of("a", FABRIC)
+
+        # blocker: an emulated FetchAdd whose read host B holds
+        first = self.issue(FABRIC, line, Kind.FETCHADD, amount(1))
+        ok = await self.env.engine.wait_until(lambda: far_host.reads, 3000)
+        assert ok, "the first FetchAdd's read never reached host B"
+        blocker = far_host.reads[0]
+
+        # parked behind it
+        plan = [(Kind.FETCHADD, line, amount(0x10)),
+                (Kind.SWAP, line + 8, random_bytes(self.rng, 8)),
+                (Kind.FETCHADD, line + 16, amount(0x300, 4)),
+                (Kind.CAS, line + 24, bytes(shadow[line + 24:line + 32]) + random_bytes(self.rng, 8)),
+                (Kind.FETCHADD, line, amount(0x4000))]
+        old_atomics = [(first, line, Kind.FETCHADD, amount(1))]
+        for kind, offset, payload in plan[:3]:
+            old_atomics.append((self.issue(FABRIC, offset, kind, payload), offset, kind, payload))
+        parked_read = self.read(FABRIC, line, 64)
+        for kind, offset, payload in plan[3:]:
+            old_atomics.append((self.issue(FABRIC, offset, kind, payload), offset, kind, payload))
+
+        # reads of other lines pass them, two stay at host B across the bounce
+        passing = [self.read(FABRIC, self.passing_base + 0x100 * index, 64) for index in range(6)]
+        ok = await self.env.engine.wait_until(lambda: len(far_host.reads) >= 1 + len(passing), 3000)
+        assert ok, f"{len(far_host.reads) - 1} of {len(passing)} reads of other lines passed the parked line"
+        await self.cycles(100)
+        line_address = self.far_address("a", FABRIC, line)
+        early = [pending.tlp for pending in far_host.reads
+                 if pending is not blocker and pending.tlp.addr & ~(LINE - 1) == line_address]
+        assert not early, f"a parked request of the locked line reached host B: {early[0]}"
+        answered, held_across = passing[:4], passing[4:]
+        answered_end = self.far_address("a", FABRIC, self.passing_base + 0x100 * len(answered))
+        await far_host.release(predicate=lambda pending: pending is not blocker and
+                               pending.tlp.addr < answered_end)
+        await self.wait(answered, timeout=3000)
+        self.check_reads(answered, self.passing_base)
+
+        # quick bounce of link A, new requests at once
+        ctl_a = self.env.ctl["a"]
+        ctl_a.set_link(0)
+        await self.cycles(self.bounce_cycles)
+        ctl_a.set_link(1)
+        new_reads = [self.read(FABRIC, self.new_read_base + 0x100 * index, 64) for index in range(4)]
+        new_atomics = []
+        for index in range(3):
+            offset = self.new_atomic_base + LINE * index
+            payload = amount(index + 5)
+            new_atomics.append((self.issue(FABRIC, offset, Kind.FETCHADD, payload), offset, Kind.FETCHADD, payload))
+        same_line = self.issue(FABRIC, line, Kind.FETCHADD, amount(0x50000))
+        old_tags = [tag for tag, _, _, _ in old_atomics] + [parked_read] + held_across
+        free_tags = new_reads + [tag for tag, _, _, _ in new_atomics]
+        new_tags = free_tags + [same_line]
+        self.log.info("old tags %s, new tags %s", old_tags, new_tags)
+
+        # host B answers all but the blocker, so new requests of free lines finish first
+        passed = await self.serve(far_host, lambda pending: pending is not blocker,
+                                  lambda: catcher.all_done(free_tags), 3000)
+        stuck = [tag for tag in free_tags if not catcher.done(tag)]
+        leaked_early = {tag: len(catcher.got[tag]) for tag in old_tags if catcher.got[tag]}
+        self.log.info("blocker held: new requests of free lines not done %s, old requests answered %s", stuck,
+                      leaked_early)
+
+        # then the blocker, and the parked line drains
+        await self.serve(far_host, None, lambda: catcher.all_done(new_tags), 4000)
+        far_host.hold = False
+        await self.cycles(600)
+        leaked = {tag: len(catcher.got[tag]) for tag in old_tags if catcher.got[tag]}
+        counts = {tag: len(catcher.got[tag]) for tag in new_tags if len(catcher.got[tag]) != 1}
+        assert passed and not leaked and not counts, (
+            f"after a {self.bounce_cycles}-cycle bounce of link A: new requests of free lines not done while the "
+            f"old line was parked {stuck}, old requests answered then {leaked_early}, old requests answered in all "
+            f"{leaked}, new requests without exactly one completion {counts}")
+
+        # free lines as they were, the parked line after every old atomic
+        self.check_reads(new_reads, self.new_read_base)
+        for tag, offset, kind, payload in new_atomics:
+            self.check_old(tag, self.expect("a", FABRIC, offset, kind, payload), what="new FetchAdd")
+        for _, offset, kind, payload in old_atomics:
+            self.expect("a", FABRIC, offset, kind, payload)
+        self.check_old(same_line, self.expect("a", FABRIC, line, Kind.FETCHADD, amount(0x50000)),
+                       what="new FetchAdd behind the old ones of its line")
+        await self.quiet()
+        self.check_far_memory()
+        status = await self.reg_read("a", REG_ERR_STATUS)
+        assert status >> Err.LINK_DOWN & 1, f"side A ERR_STATUS {status:#x} without link down"
+        self.finish()
+
+    async def serve(self, far_host, predicate, condition, timeout):
+        """Host B answers the reads that `predicate` picks until `condition` holds."""
+        for _ in range(timeout):
+            await far_host.release(predicate=predicate)
+            if condition():
+                return True
+            await self.cycles(1)
+        return False
+
+    def check_reads(self, tags, base):
+        shadow = self.shadow_of("a", FABRIC)
+        for index, tag in enumerate(tags):
+            data, good = self.catchers["a"].data(tag)
+            offset = base + 0x100 * index
+            want = bytes(shadow[offset:offset + 64])
+            assert good and data == want, f"read tag {tag} at {offset:#x} returned {data[:8].hex()}, expected " \
+                                          f"{want[:8].hex()}"
