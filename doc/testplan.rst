@@ -119,6 +119,9 @@ Top-level tests
    * - A malformed TLP in slot 1 or slot 0 beside a good one
      - ``test_second_tlp_malformed``
      - ``plan.rx.segments``
+   * - A write whose length field disagrees with its end beside good writes, in either slot, with the egress idle or stalled, and in slot 1 after a long write ending in slot 0
+     - ``test_length_against_eop_beside_next_tlp``
+     - ``plan.rx.segments``
    * - Read-back of every writable register, read-only and reserved offsets
      - ``test_register_readback``
      -

@@ -1,5 +1,6 @@
 """Every row of the classification and error table, and a bad TLP beside a good one in a beat."""
 
+from env.controller import Policy
 from env.items import RxTlpItem
 from model import Err, Kind, Tlp, atomic, mem_read, mem_write, message
 from model.regs import REG_CPL_TIMEOUT, REG_CTRL, REG_ERR_COUNT, REG_ERR_FIRST, REG_ERR_HDR_LOG, REG_RID_BASE
@@ -220,3 +221,71 @@ class SecondTlpMalformed(ErrorBase):
         assert self.catcher.status(tags[0]) == CPL_SC and not self.catcher.got[tags[1]]
         self.finish()
 
+
+
+@case("test_length_against_eop_beside_next_tlp", timeout_us=5000)
+class LengthAgainstEopBesideNextTlp(ErrorBase):
+    """A write whose length field disagrees with its end shares a beat with good writes, in either
+    slot, cut through to an idle egress or stored behind a stalled one, and once as the fourth of
+    a run of writes that puts it in slot 1 right after a long write. The boundaries come from sop
+    and eop, so the bad write is dropped or leaves nullified, and its neighbours land whole."""
+
+    async def scenario(self):
+        await self.setup()
+        bar2 = self.bar("a", 2) + WIN_OFFSET
+        ctl_b = self.env.ctl["b"]
+        before = bytes(self.memory[0x800:0xC00])
+        good = []
+        bad = []
+
+        def good_write(offset, dwords, first=False):
+            data = random_bytes(self.rng, 4 * dwords)
+            item = self.send_words("a", mem_write(bar2 + offset, data, HOST_ID, force_4dw=True).to_words(), 2)
+            item.idle_before = int(first)
+            good.append((offset, data))
+            return item
+
+        def bad_write(index, length, first=False):
+            # a 4DW header and four data dwords fill one segment exactly
+            tlp = mem_write(bar2 + 0x800 + 0x40 * index, random_bytes(self.rng, 16), HOST_ID, force_4dw=True)
+            item = self.send_words("a", tlp.copy(length=length).to_words(), 2)
+            item.idle_before = int(first)
+            bad.append((0x40 * index, f"length {length} for four data dwords"))
+            return item
+
+        # pairs in one beat
+        pairs = []
+        plan = [(5, True), (3, True), (5, False), (3, False)]
+        for index, (length, bad_first) in enumerate(plan + plan):
+            if index == len(plan):
+                await self.quiet()
+                ctl_b.tx_backpressure = Policy(self.rng, 1.0, 1)
+            if bad_first:
+                # the good one runs into the next beat
+                pair = (bad_write(index, length, first=True), good_write(0x100 * index + 4, 5))
+            else:
+                pair = (good_write(0x100 * index, 4, first=True), bad_write(index, length))
+            pairs.append(pair)
+        for one, two in pairs:
+            await self.sent(one, two)
+            assert one.end_cycle == two.start_cycle, "a pair did not share a beat"
+        await self.cycles(50)
+        ctl_b.tx_backpressure = Policy(self.rng, 0.0, 1)
+        await self.quiet()
+
+        # a run of writes that puts the bad one in slot 1 after a write ending in slot 0
+        run = [good_write(0x1000, 11, first=True), good_write(0x1100, 20), bad_write(len(plan) * 2, 5),
+               good_write(0x1200, 5)]
+        await self.sent(*run)
+        assert run[2].start_segment == 1 and run[1].end_cycle == run[2].start_cycle, \
+            f"the bad write of the run started in segment {run[2].start_segment}"
+        await self.quiet()
+
+        for offset, data in good:
+            assert bytes(self.memory[offset:offset + len(data)]) == data, f"good write at {offset:#x} lost"
+        for offset, name in bad:
+            landed = bytes(self.memory[0x800 + offset:0x814 + offset])
+            assert landed == before[offset:offset + 20], f"{name} at {0x800 + offset:#x} landed as {landed.hex()}"
+        count = await self.reg_read("a", REG_ERR_COUNT + 4 * Err.MALFORMED)
+        assert count == len(bad), f"{count} malformed TLPs counted, {len(bad)} sent"
+        self.finish()
