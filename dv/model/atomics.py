@@ -154,6 +154,7 @@ class AtomicRequest:
     deadline: int | None = None
     quiet_until: int | None = None
     orphan: bool = False
+    either: bool = False
     done: bool = False
     late_reported: bool = False
 
@@ -549,7 +550,8 @@ class AtomicModel:
         if request.orphan:
             # the host may have given the tag of an orphaned atomic to a later read
             read = model.requests[side].get(key)
-            if read is not None and not read.done and not read.orphan or model.local_cpl[side].get(key):
+            if (read is not None and not read.done and not read.orphan or model.local_cpl[side].get(key)
+                    or model.sync.owns(side, key)):
                 return False
         name = f"TX {self._name(side)}: completion {cpl} of {request}"
         if request.orphan:
@@ -582,7 +584,7 @@ class AtomicModel:
                 self.fail(f"{name}: Completer Abort {self.now - request.deadline} cycles after its deadline")
             self._observe(request, request.terminal_cause)
             return True
-        if request.terminal is not None:
+        if request.terminal is not None and not request.either:
             self.fail(f"{name}: successful, expected status {request.terminal} ({request.terminal_cause})")
             return True
         if request.old is None:
@@ -628,9 +630,12 @@ class AtomicModel:
             if request.tag_held:
                 request.tag_held = False
                 request.finished = True
-            if request.done or (request.write is not None and request.write_sent):
+            if request.done:
                 continue
-            if request.write is not None:
+            # the value is on its way to the requester, and the drop may still turn it into an abort
+            request.either = (request.write is not None and request.write_sent
+                              or request.mode == Mode.NATIVE and request.old is not None)
+            if request.write is not None and not request.write_sent:
                 request.write_dropped = True
             request.finished = True
             self._end(request, CPL_CA, "link down", deadline=self.now + CONTAINMENT_CYCLES)

@@ -24,6 +24,8 @@ from .tlp import (ATOMIC_KINDS, CPL_CA, CPL_CRS, CPL_SC, CPL_UR, FMT_3DW_DATA, F
 
 CYCLES_PER_US = 533
 CONTAINMENT_CYCLES = 400
+# a completion that ended this close before a link drop may still be turned into an abort
+LINK_RACE_CYCLES = 16
 READ_PIECE_MAX = 512
 READ_SPLIT_ALIGN = 128
 BAR_REGS = 0
@@ -131,6 +133,7 @@ class ReadRequest:
     terminal_stamp: int | None = None
     deadline: int | None = None
     orphan: bool = False
+    may_abort: bool = False
     done: bool = False
     late_reported: bool = False
 
@@ -151,6 +154,7 @@ class NpPiece:
     next_addr: int = 0
     issued_cycle: int | None = None
     closed: bool = False
+    closed_cycle: int | None = None
 
 
 @dataclasses.dataclass
@@ -194,6 +198,7 @@ class NtbModel:
         self.nullify_budget = [0, 0]
         self.np_pending = [[], []]
         self.tags_out = [{}, {}]
+        self.recently_closed = [[], []]
         self.requests = [{}, {}]
         self.finished = []
         self.local_cpl = [collections.defaultdict(collections.deque), collections.defaultdict(collections.deque)]
@@ -264,6 +269,10 @@ class NtbModel:
             if not piece.closed:
                 self._terminate(piece.req, CPL_CA, "link down", deadline=self.now + CONTAINMENT_CYCLES)
         self.tags_out[side].clear()
+        for piece in self.recently_closed[side]:
+            if self.now - piece.closed_cycle <= LINK_RACE_CYCLES:
+                piece.req.may_abort = True
+        self.recently_closed[side].clear()
         self.atomics.link_down(side)
 
         # completions toward the dead side are dropped and its own requests orphaned
@@ -691,6 +700,8 @@ class NtbModel:
         piece.next_addr += count
         if piece.remaining == 0:
             piece.closed = True
+            piece.closed_cycle = self.now
+            self.recently_closed[side].append(piece)
             del self.tags_out[side][cpl.tag]
 
     @staticmethod
@@ -797,8 +808,11 @@ class NtbModel:
         key = (cpl.req_id, cpl.tag)
         req = self.requests[side].get(key)
         if req is not None and req.orphan:
-            self.fail(f"TX {SIDE_NAMES[side]}: completion {cpl} of a read orphaned by a link drop, none expected")
-            return
+            # the host may have given the orphan's tag to a request to the bridge's own BARs
+            if not (self.sync.owns(side, key) or self.local_cpl[side].get(key)):
+                self.fail(f"TX {SIDE_NAMES[side]}: completion {cpl} of a read orphaned by a link drop, none expected")
+                return
+            req = None
         if req is not None and not req.done:
             self._tx_forwarded_cpl(side, req, cpl)
             self._reap()
@@ -838,6 +852,8 @@ class NtbModel:
                 if cpl.status == CPL_CA and self.now - req.accept_cycle >= timeout - 16:
                     self._terminate(req, CPL_CA, "timeout")
                     self._log_error(self.far(side), Err.CPL_TIMEOUT, None)
+                elif cpl.status == CPL_CA and req.may_abort:
+                    self._terminate(req, CPL_CA, "link down")
                 else:
                     self.fail(f"{name}: error status with no cause ({self.now - req.accept_cycle} cycles after "
                               f"the read was received, timeout {timeout} cycles)")
@@ -916,6 +932,8 @@ class NtbModel:
         """Check the time bounds: containment after a link drop and the completion timeout."""
         self.now = cycle
         for side in range(2):
+            self.recently_closed[side] = [piece for piece in self.recently_closed[side]
+                                          if cycle - piece.closed_cycle <= LINK_RACE_CYCLES]
             timeout = self.regs[side].timeout_us * CYCLES_PER_US
             bound = timeout * 9 // 8 + 64
             for req in self.requests[side].values():

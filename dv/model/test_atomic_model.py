@@ -612,3 +612,27 @@ def test_forgotten_bytes_are_never_learned():
     model.rx(1, completion(far_native(again, 12), HOST_B, data=value(1000), byte_count=8), cycle=70)
     model.tx(0, atomic_cpl(again, value(1000)), cycle=80)
     assert model.finish(90) == []
+
+
+@pytest.mark.parametrize("status", [CPL_SC, CPL_CA])
+def test_far_link_down_after_native_completion(status):
+    model = make_model(native=True)
+    request = fetchadd(0x40, 1, 1)
+    model.rx(0, request, BAR_WINDOWS, cycle=1)
+    issued = far_native(request, 3)
+    model.tx(1, issued, cycle=10)
+    model.rx(1, atomic_cpl(issued, old_at(0x40)).copy(req_id=BRIDGE_B, cpl_id=HOST_B), cycle=20)
+    model.link_down(1, cycle=25)
+    model.tx(0, atomic_cpl(request, old_at(0x40) if status == CPL_SC else None, status=status), cycle=40)
+    assert model.errors == []
+
+
+@pytest.mark.parametrize("status", [CPL_SC, CPL_CA])
+def test_far_link_down_after_engine_write(status):
+    model = make_model()
+    request = fetchadd(0x40, 1, 1)
+    model.rx(0, request, BAR_WINDOWS, cycle=1)
+    old = run_emulated(model, request, 7, 10)
+    model.link_down(1, cycle=35)
+    model.tx(0, atomic_cpl(request, old if status == CPL_SC else None, status=status), cycle=40)
+    assert model.errors == []

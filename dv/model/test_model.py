@@ -357,3 +357,29 @@ def test_flushed_writes_do_not_hold_later_traffic(model):
     model.rx(1, completion(issued, HOST_B, data=bytes(4)), cycle=620)
     model.tx(0, completion(read, 0x0100, data=bytes(4)), cycle=630)
     assert model.finish(700) == []
+
+
+def test_orphan_tag_reused_for_bar4_read(model):
+    read = mem_read(0x4000_0000, 64, HOST_A, tag=1)
+    model.rx(0, read, BAR_WINDOWS, cycle=0)
+    issue(model, 8)
+    model.link_down(0, cycle=20)
+    model.link_up(0, cycle=30)
+    data = bytes(range(8))
+    model.rx(0, mem_write(0xC000_0100, data, HOST_A), BAR_SYNC, cycle=40)
+    again = mem_read(0xC000_0100, 8, HOST_A, tag=1)
+    model.rx(0, again, BAR_SYNC, cycle=41)
+    model.tx(0, completion(again, 0x0100, data=data), cycle=60)
+    assert model.errors == []
+
+
+@pytest.mark.parametrize("gap, allowed", [(4, True), (40, False)])
+def test_abort_of_a_read_whose_data_just_arrived(model, gap, allowed):
+    read = mem_read(0x4000_0000, 64, HOST_A, tag=1)
+    model.rx(0, read, BAR_WINDOWS, cycle=0)
+    issued = issue(model, 8)
+    model.rx(1, completion(issued, HOST_B, data=bytes(64)), cycle=50)
+    model.link_down(1, cycle=50 + gap)
+    model.tx(0, Tlp(typ=0b01010, req_id=HOST_A, tag=1, cpl_id=0x0100, status=CPL_CA, byte_count=64),
+             cycle=60 + gap)
+    assert (model.errors == []) == allowed

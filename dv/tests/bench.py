@@ -112,11 +112,20 @@ class ModelScoreboard(uvm_component):
         if item.dropped:
             return
         self.sync_cfg()
+        self.early_link_changes()
         cycle = item.end_cycle if item.end_cycle is not None else self.env.cycle
         verdict = self.model.rx(item.side, item.words, bar=item.bar, err=item.err, truncated=item.truncated,
                                 cycle=cycle)
         item.verdict = verdict
         cover.sample_verdict(verdict, item)
+
+    def early_link_changes(self):
+        """A link change of the other controller that is driven later in this cycle meets the RX
+        beat at the same clock edge, so the model takes it first."""
+        for side in SIDES:
+            ctl = self.env.ctl[side]
+            if ctl.link_target != ctl.cfg.link_up and self.model.cfg[SIDES.index(side)].link_up != ctl.link_target:
+                self.model.set_cfg(side, cycle=self.env.cycle, link_up=bool(ctl.link_target))
 
     def on_tx(self, item):
         self.tx_items[item.side].append(item)
