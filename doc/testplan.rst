@@ -101,6 +101,9 @@ Top-level tests
    * - Link-down containment with a full tag table within 400 cycles (DR10)
      - ``test_link_down_full_tags``
      - ``top.link.event``
+   * - Link drops of either side at random moments of mixed traffic, 1 to 300 cycles long, eight times
+     - ``test_link_drops_random``
+     - ``top.link.event``, ``plan.link.mid_tlp``
    * - An orphaned completion after the requester's link returns (R2-4)
      - ``test_r2_orphaned_completion``
      -
@@ -122,6 +125,9 @@ Top-level tests
    * - A write whose length field disagrees with its end beside good writes, in either slot, with the egress idle or stalled, and in slot 1 after a long write ending in slot 0
      - ``test_length_against_eop_beside_next_tlp``
      - ``plan.rx.segments``
+   * - Bad input of every kind (malformed, poisoned, outside every window, unknown requester ID, unexpected completion, controller ``err``, messages) as a quarter of the TLPs of both hosts under load, good traffic answered in full and far memory exact
+     - ``test_bad_input_under_load``
+     - ``plan.rx.error``, ``plan.rx.kind_x_dest``, ``plan.rx.segments``
    * - Read-back of every writable register, read-only and reserved offsets
      - ``test_register_readback``
      -
@@ -133,6 +139,9 @@ Top-level tests
      -
    * - Reset in mid-traffic, an access in the first cycle after ``init_done``
      - ``test_reset_mid_traffic``
+     -
+   * - Reset in mid-traffic six times: no TX beat, MSI-X request or credit return on either side until ``init_done``, and each kind of access (write, read and atomic through BAR2, register, BAR4, doorbell) in turn in the first cycle of ``init_done`` on both sides
+     - ``test_reset_every_port_and_first_access``
      -
    * - Translation through the lookup window, in its first entries and its last
      - ``test_lookup_window``
@@ -287,12 +296,18 @@ Top-level tests
    * - Reads of other lines and of the other host complete while same-line atomics are parked
      - ``test_parked_atomics_pass_unrelated_reads``
      -
+   * - Native and emulated atomics on hot lines and reads of other lines from both hosts at once, TX backpressure on both sides
+     - ``test_atomics_and_reads_both_hosts``
+     - ``plan.atomic.kind_size_x_mode``
    * - Posted acceptance with the lock table and side queue full against the bridge empty, at least 95%
      - ``test_posted_flow_with_full_lock_table``
      -
    * - Containment with every tag in use, a full lock table and a full side queue, 400 cycles
      - ``test_atomic_containment_full_tables``
      -
+   * - Everything from both hosts at once for about a minute (40 rounds of 250 operations): writes, reads, atomics of both modes, BAR4, registers and doorbells, a tenth bad input, backpressure on every port and a link drop of either side in every third round
+     - ``test_random_long``
+     - ``plan.rx.kind_x_dest``, ``plan.atomic.kind_size_x_mode``, ``top.link.event``
 
 Measurements
 ============

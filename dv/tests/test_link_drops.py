@@ -1,0 +1,27 @@
+"""Link drops of either side at random moments of mixed traffic."""
+
+from bench import SIDES, case
+from mix import MixBase
+
+
+@case("test_link_drops_random", timeout_us=120000)
+class LinkDropsRandom(MixBase):
+    """The link of either side drops at a random moment of mixed traffic from both hosts, for 1 to
+    300 cycles, eight times. Requests that meet a drop end as the specification allows, the
+    model checks every TLP, and traffic after each drop is answered in full."""
+
+    link_events = True
+
+    async def scenario(self):
+        await self.prepare()
+        self.traffic_policies()
+        for _ in range(8):
+            side = self.rng.choice(SIDES)
+            down = self.rng.choice((self.rng.randint(1, 8), self.rng.randint(9, 300)))
+            await self.epoch(120, 0.0, link_at=(self.rng.randrange(20, 100), side, down))
+            self.check_memory()
+            self.end_epoch()
+        self.calm()
+        await self.epoch(60, 0.0)
+        self.log.info("operations %s", self.counts)
+        self.finish()
