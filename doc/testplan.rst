@@ -92,6 +92,9 @@ Top-level tests
    * - Completion timeout at 2 us and at 0 (acts as 1 us)
      - ``test_completion_timeout``
      - ``plan.rx.error_x_side``
+   * - Twelve reads that host B never answers among 36 it answers, at 2 us; four completions a few cycles after their abort, the rest much later, then every tag reused
+     - ``test_timeout_silent_reads_and_just_late``
+     - ``plan.rx.error`` (UNEXP_CPL)
    * - Timeout counted from acceptance (DR4)
      - ``test_dr4_timeout_from_acceptance``
      -

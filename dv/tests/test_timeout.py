@@ -1,5 +1,7 @@
 """Completion timeout: its bounds in cycles, where it counts from, and tag quarantine."""
 
+import cocotb
+
 from model import CYCLES_PER_US, Err
 from model.regs import REG_CPL_TIMEOUT, REG_ERR_COUNT
 from model.tlp import CPL_CA
@@ -102,3 +104,82 @@ class R2TimedOutTagReuse(TimeoutBase):
         await self.quiet()
         self.finish()
 
+
+
+@case("test_timeout_silent_reads_and_just_late", timeout_us=20000)
+class TimeoutSilentReadsAndJustLate(TimeoutBase):
+    """With a 2 us timeout host B never answers twelve reads of host A while it answers 36 others
+    sent before, among and after them. The silent ones end with Completer Abort inside the timeout
+    window and the others with their data. Four silent reads get their completion a few cycles
+    after their abort left, the rest much later, and each late one is dropped and counted as
+    unexpected on side B. Every tag then carries a new read again."""
+
+    silent_count = 12
+    answered_count = 36
+    just_late = 4
+
+    async def scenario(self):
+        await self.setup_reads(tags=self.silent_count + self.answered_count, hold=True)
+        await self.reg_write("a", REG_CPL_TIMEOUT, 2)
+        silent = self.tags[:self.silent_count]
+        answered = self.tags[self.silent_count:]
+        silent_addresses = {self.translated + 0x1000 * index for index in range(self.silent_count)}
+        answerer = cocotb.start_soon(self.answer(lambda pending: pending.tlp.addr not in silent_addresses))
+        late_watch = cocotb.start_soon(self.release_after_abort(silent[:self.just_late]))
+
+        # answered reads before, among and after the silent ones
+        items = []
+        for index in range(self.answered_count):
+            if index == self.answered_count // 3:
+                items = [self.issue(0x1000 * number, 64, tag) for number, tag in enumerate(silent)]
+            self.issue(0x1000 * index + 0x800, self.rng.randint(1, 256), answered[index])
+            await self.cycles(self.rng.randint(10, 50))
+        await self.wait_done(answered, timeout=4000)
+        self.check_data(answered)
+        await self.wait_done(silent, timeout=4000)
+        self.check_window(silent, items, 2)
+        await self.cycles(300)
+        late_watch.cancel()
+        self.log.info("completions released %s cycles after their abort", self.late_gaps)
+        assert len(self.late_gaps) == self.just_late and max(self.late_gaps) <= 8, \
+            f"just-late completions released {self.late_gaps} cycles after the aborts"
+
+        # the rest arrive much later
+        answerer.cancel()
+        await self.completer.release()
+        await self.cycles(300)
+        extra = {tag: len(self.catcher.got[tag]) for tag in silent if len(self.catcher.got[tag]) != 1}
+        assert not extra, f"silent reads with other than one completion: {extra}"
+        timeouts = await self.reg_read("b", REG_ERR_COUNT + 4 * Err.CPL_TIMEOUT)
+        unexpected = await self.reg_read("b", REG_ERR_COUNT + 4 * Err.UNEXP_CPL)
+        assert timeouts == self.silent_count, f"side B counted {timeouts} timeouts, {self.silent_count} expected"
+        assert unexpected == self.silent_count, \
+            f"side B counted {unexpected} unexpected completions, {self.silent_count} late ones arrived"
+
+        # every tag again
+        await self.reg_write("a", REG_CPL_TIMEOUT, 50000)
+        self.completer.hold = False
+        for index, tag in enumerate(self.tags):
+            self.issue(0x1000 * index + 0x400, 64, tag)
+        await self.wait_done(self.tags, timeout=10000)
+        self.check_data(self.tags)
+        await self.quiet()
+        self.finish()
+
+    async def answer(self, predicate):
+        while True:
+            await self.completer.release(predicate=predicate)
+            await self.cycles(1)
+
+    async def release_after_abort(self, tags):
+        """Host B answers each of `tags` as soon as its abort has reached host A."""
+        self.late_gaps = []
+        waiting = {tag: self.translated + 0x1000 * self.tags.index(tag) for tag in tags}
+        while waiting:
+            for tag, address in list(waiting.items()):
+                if self.catcher.got[tag]:
+                    _, cycle = self.catcher.got[tag][-1]
+                    await self.completer.release(predicate=lambda pending: pending.tlp.addr == address)
+                    self.late_gaps.append(self.cycle - cycle)
+                    del waiting[tag]
+            await self.cycles(1)
