@@ -137,6 +137,9 @@ Top-level tests
    * - A register write and read in one beat (DR7)
      - ``test_dr7_register_write_then_read``
      -
+   * - Register, scratchpad and BAR4 completions toward host A wait for host B's writes held at egress A for posted credit, an Unsupported Request may pass them
+     - ``test_local_completions_behind_far_writes``
+     -
    * - Error status, mask, first-error log and counters
      - ``test_error_registers``
      -

@@ -1,12 +1,14 @@
 """BAR0 registers: read-back, read-after-write ordering and the error log."""
 
-from model import Err, mem_read, mem_write, message, writable_registers
+from model import Err, Kind, Tlp, mem_read, mem_write, message, writable_registers
 from model.regs import (ADDR_LO_MASK, EDY_ID_VALUE, REG_CAPS, REG_CPL_TIMEOUT, REG_CTRL, REG_ERR_COUNT,
                         REG_ERR_FIRST, REG_ERR_HDR_LOG, REG_ERR_MASK, REG_ERR_STATUS, REG_ID, REG_LUT_BASE,
                         REG_RID_BASE, REG_SPAD_IN, REG_STATUS, WIN_OFS_BASE_HI, WIN_OFS_INFLIGHT, WIN_OFS_XLAT_LO,
                         win_reg)
-from bench import HOST_ID, SIDES, NtbTest, case
+from model.tlp import CPL_UR
+from bench import HOST_ID, SIDES, NtbTest, case, random_bytes
 from responders import CompletionCatcher
+from test_posted import PostedBase
 
 FIRST_TAG = 32
 
@@ -197,3 +199,55 @@ class ErrorRegisters(RegBase):
         log = [await reg(REG_ERR_HDR_LOG + 4 * index) for index in range(4)]
         assert log == first.encode(), "the later slot of a beat was logged first"
         self.catcher.detach()
+
+
+@case("test_local_completions_behind_far_writes", timeout_us=20000)
+class LocalCompletionsBehindFarWrites(PostedBase):
+    """Host B writes into node A while egress A has no posted credit left, then host A reads a
+    register, a scratchpad and BAR4. None of these completions leaves before the held writes, and
+    they all follow as soon as credit returns. An Unsupported Request made by the bridge may pass."""
+
+    async def scenario(self):
+        ctl_a = self.env.ctl["a"]
+        ctl_a.set_tx_credits(init={"ph": 2, "pd": 32})
+        await self.setup_windows()
+        ctl_a.starve("p", True)
+        catcher = CompletionCatcher(self, "a", range(FIRST_TAG, FIRST_TAG + 8))
+        writes = [self.post("b", 0x1000 + 0x100 * index, random_bytes(self.rng, 256)) for index in range(6)]
+        await self.sent(*writes)
+        await self.cycles(20)
+        held = len(writes) - len(self.writes_to_a())
+        assert held > 1, f"only {held} writes held at egress A"
+
+        bar4 = self.bar("a", 4) + 0x40
+        reads = [(self.reg_read_tlp("a", REG_ID, FIRST_TAG), 0),
+                 (self.reg_read_tlp("a", REG_SPAD_IN + 8, FIRST_TAG + 1), 0),
+                 (mem_read(bar4, 16, HOST_ID, FIRST_TAG + 2), 4),
+                 (mem_read(self.bar("a", 2) + 0x10, 4, HOST_ID, FIRST_TAG + 3), 2)]
+        tags = [tlp.tag for tlp, _ in reads]
+        for tlp, bar in reads:
+            catcher.got[tlp.tag] = []
+            self.send("a", tlp, bar=bar)
+        await self.cycles(300)
+        early = [tag for tag in tags[:3] if catcher.got[tag]]
+        assert not early, f"local completions of tags {early} left ahead of the writes held for posted credit"
+        self.log.info("Unsupported Request %s the held writes", "passed" if catcher.got[tags[3]] else "waited for")
+
+        ctl_a.starve("p", False)
+        ctl_a.set_tx_credits(init={"ph": 32, "pd": 512})
+        ok = await self.env.engine.wait_until(lambda: catcher.all_done(tags), 2000)
+        assert ok, "local completions never followed the released writes"
+        sent = self.writes_to_a()
+        assert len(sent) == len(writes), f"{len(sent)} of {len(writes)} writes reached host A"
+        for tag in tags[:3]:
+            _, cycle = catcher.got[tag][0]
+            assert cycle >= sent[-1].end_cycle, \
+                f"completion of tag {tag} at cycle {cycle}, the last held write at {sent[-1].end_cycle}"
+        assert catcher.status(tags[3]) == CPL_UR, "the read outside every window was not refused"
+        catcher.detach()
+        await self.quiet()
+        self.check_memory(["b"])
+
+    def writes_to_a(self):
+        return [item for item in self.scoreboard.tx_items["a"]
+                if not item.nullified and Tlp.from_words(item.words).kind == Kind.MWR]
