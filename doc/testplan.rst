@@ -155,6 +155,9 @@ Top-level tests
    * - Lookup-entry writes back to back (R2-5)
      - ``test_r2_lookup_writes_back_to_back``
      -
+   * - A write to ``CTRL``, the requester-ID table or a lookup entry in slot 0 and a request it affects in slot 1 of the same beat, opening and closing the way
+     - ``test_translation_write_then_request_same_beat``
+     - ``plan.rx.segments``
    * - A local write before a crossing flag (R2-2)
      - ``test_r2_local_then_crossing``
      -

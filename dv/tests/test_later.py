@@ -1,9 +1,11 @@
-"""The lookup window, and a scratchpad write seen before a later crossing flag."""
+"""The lookup window, translation writes beside the requests they affect, and a scratchpad write seen
+before a later crossing flag."""
 
-from model import Tlp, mem_write
-from model.regs import REG_LUT_BASE, REG_SPAD_IN, REG_SPAD_OUT
-from model.tlp import Kind
+from model import Tlp, mem_read, mem_write
+from model.regs import REG_CTRL, REG_LUT_BASE, REG_RID_BASE, REG_SPAD_IN, REG_SPAD_OUT
+from model.tlp import CPL_SC, CPL_UR, Kind
 from bench import HOST_ID, NtbTest, case, random_bytes
+from test_errors import WIN_OFFSET, ErrorBase
 from test_posted import PostedBase
 
 
@@ -91,3 +93,64 @@ class R2LocalThenCrossing(PostedBase):
             assert seen == value, f"round {round_index}: SPAD_IN 3 reads {seen:#x} after the flag, {value:#x} written"
         await self.quiet()
 
+
+
+@case("test_translation_write_then_request_same_beat", timeout_us=10000)
+class TranslationWriteThenRequestSameBeat(ErrorBase):
+    """A write to CTRL, the requester-ID table or a lookup entry in slot 0 of a beat and a request
+    that depends on it in slot 1. The request is checked and translated with the new state each
+    time, whether the write opens the way or closes it."""
+
+    async def scenario(self):
+        await self.setup()
+        stores = []
+        ctl_b = self.env.ctl["b"]
+        other = ctl_b.tx_forward
+        segment = (1 << (self.env.params.bar2_log2 - 1)) // self.env.params.n_lut
+        lut_base = 0x43 * segment
+
+        def take(item):
+            tlp = Tlp.from_words(item.words)
+            if tlp.kind == Kind.MWR and lut_base <= tlp.addr < lut_base + segment:
+                stores.append(tlp)
+            else:
+                other(item)
+
+        ctl_b.tx_forward = take
+        await self.reg_write("a", REG_RID_BASE, 1 << 31 | HOST_ID)
+        await self.reg_write("a", REG_CTRL, 1)
+        window = self.bar("a", 2) + WIN_OFFSET
+        upper = self.bar("a", 2) + (1 << (self.env.params.bar2_log2 - 1)) + 7 * segment
+
+        def read_from(requester):
+            tag = self.tag()
+            return mem_read(window + 0x100, 16, requester, tag), tag
+
+        cases = []
+        for name, write, (request, tag), outcome in [
+                ("RID entry made valid", (REG_RID_BASE + 4, 1 << 31 | 0x0042), read_from(0x0042), CPL_SC),
+                ("RID entry made invalid", (REG_RID_BASE + 4, 0x0042), read_from(0x0042), CPL_UR),
+                ("check turned off", (REG_CTRL, 0), read_from(0x0077), CPL_SC),
+                ("check turned on", (REG_CTRL, 1), read_from(0x0077), CPL_UR)]:
+            one = self.send_words("a", self.reg_write_tlp("a", *write).to_words(), 0)
+            one.idle_before = 1
+            two = self.send_words("a", request.to_words(), 2)
+            cases.append((name, one, two, tag, outcome))
+        for value, data in ((lut_base | 1, random_bytes(self.rng, 8)), (lut_base, random_bytes(self.rng, 8))):
+            one = self.send_words("a", self.reg_write_tlp("a", REG_LUT_BASE + 8 * 7, value, wide=True).to_words(), 0)
+            one.idle_before = 1
+            two = self.send_words("a", mem_write(upper + 0x80, data, HOST_ID).to_words(), 2)
+            cases.append(("lookup entry made " + ("valid" if value & 1 else "invalid"), one, two, None, data))
+        await self.quiet()
+
+        for name, one, two, tag, outcome in cases:
+            assert one.end_cycle == two.start_cycle and two.start_segment == 1, f"{name}: the pair did not share a beat"
+            if tag is None:
+                continue
+            statuses = [cpl.status for cpl, _ in self.catcher.got[tag]]
+            assert statuses == [outcome], f"{name}: the read behind it ended with {statuses}, {outcome} expected"
+        landed = [(hex(tlp.addr), bytes(tlp.data[:8]).hex()) for tlp in stores]
+        expected = [(hex(lut_base + 0x80), cases[-2][4].hex())]
+        assert landed == expected, f"stores through lookup entry 7 reached {landed}, expected {expected}"
+        ctl_b.tx_forward = other
+        self.finish()
