@@ -77,6 +77,9 @@ Top-level tests
    * - A window disabled with 100 reads in flight, in-flight count
      - ``test_window_disable_100_reads``
      -
+   * - A window disabled in the middle of a read stream, 40 of the 100 reads before it at host B and 60 queued for credit, 16 reads right behind it, in-flight count at each step
+     - ``test_window_disable_mid_read_stream``
+     -
    * - Reassembly bank conflicts (DR11)
      - ``test_dr11_reassembly_bank_conflict``
      -

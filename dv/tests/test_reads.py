@@ -432,3 +432,49 @@ class FullTagsPostedFlow(ReadBase):
         for tlp in self.window_regs(side, window, offset, translated, 16):
             self.send(side, tlp, bar=0)
         return translated, memory
+
+
+@case("test_window_disable_mid_read_stream", timeout_us=30000)
+class WindowDisableMidReadStream(ReadBase):
+    """100 reads, of which egress B can issue only 40 for want of non-posted credit, then the write
+    that disables their window, then 16 more reads right behind it in the same stream. The 100
+    finish normally whether they were at host B or still queued, the 16 get Unsupported Request,
+    and WIN_INFLIGHT counts down to zero."""
+
+    async def scenario(self):
+        count, after, issued = 100, 16, 40
+        ctl_b = self.env.ctl["b"]
+        ctl_b.set_tx_credits(init={"nph": issued})
+        await self.setup_reads(tags=count + after, hold=True)
+        ctl_b.starve("np", True)
+        before_tags, after_tags = self.tags[:count], self.tags[count:]
+        for index, tag in enumerate(before_tags):
+            self.issue(0x1000 * index + 0x40, self.rng.randint(1, 256), tag)
+        disable = self.send("a", self.reg_write_tlp("a", win_reg(WIN, WIN_OFS_CTRL), WIN_LOG2 << 8), bar=0)
+        for index, tag in enumerate(after_tags):
+            self.issue(0x1000 * index + 0x800, 64, tag)
+        await self.sent(disable)
+        await self.env.engine.wait_until(lambda: len(self.completer.reads) >= issued, 5000)
+        await self.cycles(100)
+        assert len(self.completer.reads) == issued, f"{len(self.completer.reads)} reads left with {issued} credits"
+        inflight = await self.reg_read("a", win_reg(WIN, WIN_OFS_INFLIGHT))
+        assert inflight == count, f"WIN_INFLIGHT reads {inflight} with {count} reads accepted before the disable"
+
+        # half of those at host B answered, then credit for the rest
+        await self.completer.release(limit=issued // 2)
+        await self.cycles(200)
+        inflight = await self.reg_read("a", win_reg(WIN, WIN_OFS_INFLIGHT))
+        done = sum(1 for tag in before_tags if self.catcher.done(tag))
+        assert inflight == count - done, f"WIN_INFLIGHT reads {inflight} with {count - done} reads still open"
+        ctl_b.starve("np", False)
+        ctl_b.set_tx_credits(init={"nph": 64})
+        self.completer.hold = False
+        await self.completer.release()
+        await self.wait_done(self.tags, timeout=20000)
+        self.check_data(before_tags)
+        for tag in after_tags:
+            assert self.catcher.status(tag) == CPL_UR, f"read behind the disable ended with {self.catcher.status(tag)}"
+        await self.quiet()
+        inflight = await self.reg_read("a", win_reg(WIN, WIN_OFS_INFLIGHT))
+        assert inflight == 0, f"WIN_INFLIGHT reads {inflight} after every read completed"
+        self.finish()
