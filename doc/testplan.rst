@@ -131,7 +131,7 @@ Top-level tests
    * - A write whose length field disagrees with its end beside good writes, in either slot, with the egress idle or stalled, and in slot 1 after a long write ending in slot 0
      - ``test_length_against_eop_beside_next_tlp``
      - ``plan.rx.segments``
-   * - Bad input of every kind (malformed, poisoned, outside every window, unknown requester ID, unexpected completion, controller ``err``, messages) as a quarter of the TLPs of both hosts under load, good traffic answered in full and far memory exact
+   * - Bad input of every kind (malformed, poisoned, outside every window or lookup entry, no BAR hit, unknown requester ID, unexpected completion, controller ``err``, messages) as a quarter of the TLPs of both hosts under load, good traffic answered in full and far memory exact
      - ``test_bad_input_under_load``
      - ``plan.rx.error``, ``plan.rx.kind_x_dest``, ``plan.rx.segments``
    * - Read-back of every writable register, read-only and reserved offsets

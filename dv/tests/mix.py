@@ -187,14 +187,16 @@ class MixBase(AtomicBase):
         kinds = ["short payload", "reserved type", "over max payload", "4 KiB crossing read", "empty first BE",
                  "AtomicOp alignment", "poisoned write", "poisoned read", "outside write", "outside read",
                  "controller err write", "controller err read", "message", "stray completion",
-                 "stray completion tag", "poisoned BAR4 read", "BAR0 partial write"]
+                 "stray completion tag", "poisoned BAR4 read", "BAR0 partial write", "invalid lookup entry read",
+                 "invalid lookup entry write", "no BAR hit"]
         if self.rid_check:
             kinds += ["unknown requester read", "unknown requester write"]
         name = self.rng.choice(kinds)
         tag = None
         bar, err, expect = 2, False, NONE
         if name in ("4 KiB crossing read", "empty first BE", "AtomicOp alignment", "poisoned read", "outside read",
-                    "controller err read", "poisoned BAR4 read", "unknown requester read"):
+                    "controller err read", "poisoned BAR4 read", "unknown requester read", "invalid lookup entry read",
+                    "no BAR hit"):
             tag = self.take_tag(side)
             if tag is None:
                 return
@@ -243,6 +245,15 @@ class MixBase(AtomicBase):
             expect = CPL_UR
         elif name == "BAR0 partial write":
             tlp, bar = mem_write(self.bar(side, 0) + REG_SPAD_OUT, b"\x5a\xa5", HOST_ID), 0
+        elif name in ("invalid lookup entry read", "invalid lookup entry write"):
+            # no lookup entry is ever made valid in these tests
+            entry = self.bar(side, 2) + (1 << (self.env.params.bar2_log2 - 1)) + self.segment() * 5 + 0x40
+            if name.endswith("read"):
+                tlp, expect = mem_read(entry, 16, HOST_ID, tag), CPL_UR
+            else:
+                tlp = mem_write(entry, data, HOST_ID)
+        elif name == "no BAR hit":
+            tlp, bar, expect = mem_read(window + read_offset, 16, HOST_ID, tag), None, CPL_UR
         elif name == "unknown requester read":
             tlp = mem_read(window + read_offset, 16, STRANGER, tag)
             expect = CPL_UR
