@@ -244,6 +244,14 @@ it accepts every outcome that the specification allows around them.
 * An atomic of a host whose link dropped may still be sent, or may time out
   unseen. The model accepts both, and takes one that is past nine eighths of
   the timeout as timed out.
+* When the far link drops after a native atomic's completion has reached the
+  bridge, or after an emulated atomic's write has left, the requester may get
+  the value or Completer Abort, because the moment its completion counts as
+  sent is internal. The model accepts both.
+* A read whose last completion arrived up to 16 cycles before the completer's
+  link dropped may still end with Completer Abort.
+* A link change and an RX beat driven in the same cycle meet at the same
+  clock edge, so the scoreboard gives the model the link change first.
 
 Running
 =======
