@@ -55,6 +55,10 @@ came true. ``dv/tests/responders.py`` holds two stand-ins for host behaviour:
 ``Completer`` answers the bridge's reads with the split, order, status and
 timing that the test chooses, and ``CompletionCatcher`` takes the completions
 of raw reads before they reach the host.
+``dv/tests/mix.py`` drives random traffic of both hosts at once, with bad input
+and link drops, for the mixed tests. Near a link return it holds new traffic
+until ``STATUS`` of the live side shows the far side back, because the model
+cannot see when the flush ends.
 
 Cycles
 ======
