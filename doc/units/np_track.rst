@@ -151,9 +151,12 @@ header's order, and a completion has ``((lower_addr mod 64) + 4 * length + 63) /
 rows.
 
 The piece of an engine read is handed over like any other, but the rewriter sends its
-row to the atomic engine and makes no completion. An AtomicOp answered with a status
-(ended natively, or an engine read that ended) gets a byte count of 4 and a lower
-address of 0.
+row to the atomic engine and makes no completion. That row never enters the row queue,
+so it is read even while the queue is full, and the engine's read data does not wait
+behind backpressure at the requester's egress. The checker's overrun assertion
+(``a_row_room``) therefore covers only the rows pushed into the queue. An AtomicOp
+answered with a status (ended natively, or an engine read that ended) gets a byte count
+of 4 and a lower address of 0.
 
 Ending a read early
 -------------------

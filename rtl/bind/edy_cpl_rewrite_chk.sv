@@ -31,6 +31,7 @@ module edy_cpl_rewrite_chk
     input logic     [            1:0] read_bank,
     input logic     [            3:0] bank_write,
     input logic                       read_valid_q,
+    input logic                       read_to_engine,
     input logic     [$clog2(8+1)-1:0] row_count
 );
 
@@ -66,9 +67,12 @@ module edy_cpl_rewrite_chk
   // Queues never overrun
   a_hdr_room :
   assert property (@(posedge clk) disable iff (!rst_n) hdr_push |-> !hdr_full);
+
+  // A row read for the atomic engine goes to the engine and is never pushed, so it may be
+  // read while the row queue is full
   a_row_room :
-  assert property (@(posedge clk) disable iff (!rst_n) read_valid_q |-> row_count < 4'd8 ||
-                   tx_rw_row_pop != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid_q && !read_to_engine |->
+                   row_count < 4'd8 || tx_rw_row_pop != '0);
 
   // One access per bank and cycle, writes first
   a_read_after_write :
@@ -130,6 +134,7 @@ bind edy_cpl_rewrite edy_cpl_rewrite_chk u_edy_cpl_rewrite_chk (
     .read_bank        (read_global[1:0]),
     .bank_write       (bank_write),
     .read_valid_q     (read_valid_q),
+    .read_to_engine   (read_to_engine_q),
     .row_count        (row_count)
 );
 // verilator lint_on UNUSEDSIGNAL
