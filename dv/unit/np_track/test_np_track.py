@@ -689,6 +689,45 @@ async def test_atomic_hot_line(dut):
 
 
 @np_test
+async def test_atomic_reads_slow_egress(dut):
+    """Emulated atomics among 512-byte reads while the egress takes few rows: the engine's read
+    data passes a full row queue, every read returns its data and every atomic its old value."""
+    bench = AtomicBench(dut, seed=101, n_tag=N_TAG)
+    await bench.reset()
+    bench.row_pop_prob = 0.1
+    expected = {}
+    for index in range(24):
+        bench.add_read(0x8000_0000 + 0x1000 * index, 128)
+        address = 0x8800_0000 + 0x1000 * index + 8 * (index % 8)
+        old = bench.far_read(address, 8)
+        addend = bench.rng.randrange(1 << 40)
+        ident = bench.add_atomic(address, KIND_FETCHADD, addend.to_bytes(8, "little"), False)
+        expected[ident] = (address, old, (int.from_bytes(old, "little") + addend) & ((1 << 64) - 1))
+
+    # Engine rows read while the row queue is full and the egress pops nothing
+    passed_full_queue = 0
+    for _ in range(20000):
+        if bench.all_done():
+            break
+        await bench.step()
+        if int(dut.u_rw.rw_atm_data_valid.value) and int(dut.u_rw.row_count.value) == 8 and \
+                int(dut.tx_rw_row_pop.value) == 0:
+            passed_full_queue += 1
+    assert bench.all_done(), "reads and atomics did not finish"
+    assert passed_full_queue, "no engine row was read beside a full row queue"
+    dut._log.info("%d engine rows passed a full row queue", passed_full_queue)
+
+    await bench.run(50)
+    for item in bench.atomics.values():
+        address, old, new = expected[item["ident"]]
+        assert item["status"] == CPL_SC, f"atomic {item['ident']} status {item['status']}"
+        assert item["old"] == old, f"atomic {item['ident']} returned {item['old'].hex()}, expected {old.hex()}"
+        after = int.from_bytes(bench.far_read(address, 8), "little")
+        assert after == new, f"atomic {item['ident']} left {after:#x}, expected {new:#x}"
+    bench.finish()
+
+
+@np_test
 async def test_atomic_errors(dut):
     """Far answers that end an atomic: UR, CA and CRS give that status (CRS as UR) with no write,
     poisoned data is returned with EP and written nowhere, natively and emulated alike."""
