@@ -78,6 +78,9 @@ Top-level tests
    * - A window disabled with 100 reads in flight, in-flight count
      - ``test_window_disable_100_reads``
      -
+   * - A window disabled in the middle of a read stream, 40 of the 100 reads before it at host B and 60 queued for credit, 16 reads right behind it, in-flight count at each step
+     - ``test_window_disable_mid_read_stream``
+     -
    * - Reassembly bank conflicts (DR11)
      - ``test_dr11_reassembly_bank_conflict``
      -
@@ -93,6 +96,9 @@ Top-level tests
    * - Completion timeout at 2 us and at 0 (acts as 1 us)
      - ``test_completion_timeout``
      - ``plan.rx.error_x_side``
+   * - Twelve reads that host B never answers among 36 it answers, at 2 us; four completions a few cycles after their abort, the rest much later, then every tag reused
+     - ``test_timeout_silent_reads_and_just_late``
+     - ``plan.rx.error`` (UNEXP_CPL)
    * - Timeout counted from acceptance (DR4)
      - ``test_dr4_timeout_from_acceptance``
      -
@@ -102,9 +108,15 @@ Top-level tests
    * - Link-down containment with a full tag table within 400 cycles (DR10)
      - ``test_link_down_full_tags``
      - ``top.link.event``
+   * - Link drops of either side at random moments of mixed traffic, 1 to 300 cycles long, eight times
+     - ``test_link_drops_random``
+     - ``top.link.event``, ``plan.link.mid_tlp``
    * - An orphaned completion after the requester's link returns (R2-4)
      - ``test_r2_orphaned_completion``
      -
+   * - Link A bounces for four cycles with same-line atomics and a read parked behind a held emulated FetchAdd and reads of other lines past them; new requests at once: old ones never answered, new ones answered once, the parked line executes in arrival order
+     - ``test_requester_link_bounce_parked``
+     - ``top.link.event``
    * - Link down in mid-write at the source, the far TX nullifies (DR6)
      - ``test_dr6_link_down_mid_write``
      - ``plan.link.mid_tlp``
@@ -120,11 +132,17 @@ Top-level tests
    * - A write whose length field disagrees with its end beside good writes, in either slot, with the egress idle or stalled, and in slot 1 after a long write ending in slot 0
      - ``test_length_against_eop_beside_next_tlp``
      - ``plan.rx.segments``
+   * - Bad input of every kind (malformed, poisoned, outside every window or lookup entry, no BAR hit, unknown requester ID, unexpected completion, controller ``err``, messages) as a quarter of the TLPs of both hosts under load, good traffic answered in full and far memory exact
+     - ``test_bad_input_under_load``
+     - ``plan.rx.error``, ``plan.rx.kind_x_dest``, ``plan.rx.segments``
    * - Read-back of every writable register, read-only and reserved offsets
      - ``test_register_readback``
      -
    * - A register write and read in one beat (DR7)
      - ``test_dr7_register_write_then_read``
+     -
+   * - Register, scratchpad and BAR4 completions toward host A wait for host B's writes held at egress A for posted credit, an Unsupported Request may pass them
+     - ``test_local_completions_behind_far_writes``
      -
    * - Error status, mask, first-error log and counters
      - ``test_error_registers``
@@ -132,12 +150,18 @@ Top-level tests
    * - Reset in mid-traffic, an access in the first cycle after ``init_done``
      - ``test_reset_mid_traffic``
      -
+   * - Reset in mid-traffic six times: no TX beat, MSI-X request or credit return on either side until ``init_done``, and each kind of access (write, read and atomic through BAR2, register, BAR4, doorbell) in turn in the first cycle of ``init_done`` on both sides
+     - ``test_reset_every_port_and_first_access``
+     -
    * - Translation through the lookup window, in its first entries and its last
      - ``test_lookup_window``
      -
    * - Lookup-entry writes back to back (R2-5)
      - ``test_r2_lookup_writes_back_to_back``
      -
+   * - A write to ``CTRL``, the requester-ID table or a lookup entry in slot 0 and a request it affects in slot 1 of the same beat, opening and closing the way
+     - ``test_translation_write_then_request_same_beat``
+     - ``plan.rx.segments``
    * - A local write before a crossing flag (R2-2)
      - ``test_r2_local_then_crossing``
      -
@@ -285,12 +309,18 @@ Top-level tests
    * - Reads of other lines and of the other host complete while same-line atomics are parked
      - ``test_parked_atomics_pass_unrelated_reads``
      -
+   * - Native and emulated atomics on hot lines and reads of other lines from both hosts at once, TX backpressure on both sides
+     - ``test_atomics_and_reads_both_hosts``
+     - ``plan.atomic.kind_size_x_mode``
    * - Posted acceptance with the lock table and side queue full against the bridge empty, at least 95%
      - ``test_posted_flow_with_full_lock_table``
      -
    * - Containment with every tag in use, a full lock table and a full side queue, 400 cycles
      - ``test_atomic_containment_full_tables``
      -
+   * - Everything from both hosts at once for about a minute (40 rounds of 250 operations): writes, reads, atomics of both modes, BAR4, registers and doorbells, a tenth bad input, backpressure on every port and a link drop of either side in every third round
+     - ``test_random_long``
+     - ``plan.rx.kind_x_dest``, ``plan.atomic.kind_size_x_mode``, ``top.link.event``
 
 Cover point goals
 =================
