@@ -9,9 +9,10 @@ module edy_lock_chk
     input logic clk,
     input logic rst_n,
 
-    input logic    oq_lck_np_valid,
-    input np_req_t oq_lck_np,
-    input logic    lck_oq_np_ready,
+    input logic          oq_lck_np_valid,
+    input np_req_t       oq_lck_np,
+    input logic          lck_oq_np_ready,
+    input logic    [1:0] oq_lck_np_enq,
 
     input logic     lck_trk_np_valid,
     input lck_req_t lck_trk_np,
@@ -19,28 +20,32 @@ module edy_lock_chk
 
     input logic [1:0]                 rel_lck_valid,
     input logic [1:0][LOCK_IDX_W-1:0] rel_lck_idx,
+    input logic                       err_lck_req_down,
     input logic                       lck_flush_done,
 
     // Internals
-    input logic                                       running_q,
-    input logic                                       far_down_q,
-    input logic                                       in_room,
-    input logic    [          N_LOCK-1:0]             lock_valid_q,
-    input logic    [          N_LOCK-1:0][LINE_W-1:0] lock_line_q,
-    input logic    [          N_LOCK-1:0]             lock_pick_q,
-    input logic                                       lock_pick_valid_q,
-    input logic    [          N_LOCK-1:0]             lock_spare_q,
-    input logic                                       lock_spare_any,
-    input logic                                       grant,
-    input logic                                       park_push,
-    input np_req_t                                    park_push_req,
-    input logic    [          N_PARK-1:0]             slot_valid_q,
-    input logic    [$clog2(N_PARK+1)-1:0]             park_count_q,
-    input logic                                       exit_leave,
-    input logic                                       exit_valid,
-    input logic    [          N_PARK-1:0]             exit_slot,
-    input logic                                       exit_grant,
-    input logic                                       head_copy_ok
+    input logic                                        running_q,
+    input logic                                        far_down_q,
+    input logic                                        in_room,
+    input logic    [           N_LOCK-1:0]             lock_valid_q,
+    input logic    [           N_LOCK-1:0][LINE_W-1:0] lock_line_q,
+    input logic    [           N_LOCK-1:0]             lock_pick_q,
+    input logic                                        lock_pick_valid_q,
+    input logic    [           N_LOCK-1:0]             lock_spare_q,
+    input logic                                        lock_spare_any,
+    input logic                                        grant,
+    input logic                                        park_push,
+    input np_req_t                                     park_push_req,
+    input logic    [           N_PARK-1:0]             slot_valid_q,
+    input logic    [ $clog2(N_PARK+1)-1:0]             park_count_q,
+    input logic                                        exit_leave,
+    input logic                                        exit_valid,
+    input logic    [           N_PARK-1:0]             exit_slot,
+    input logic                                        exit_grant,
+    input logic                                        head_copy_ok,
+    input logic                                        exit_orphan,
+    input logic    [$clog2(NPH_ADV+1)-1:0]             queue_count_q,
+    input logic    [$clog2(NPH_ADV+1)-1:0]             queue_orphans_q
 );
 
   // Requests inside, found by requester ID, tag and line. A requester keeps
@@ -49,13 +54,25 @@ module edy_lock_chk
   // parked, so the line is matched too and the oldest match is taken.
   localparam int unsigned N_SHADOW = 64;
 
-  logic                  shadow_valid [N_SHADOW];
-  logic     [      25:0] shadow_key   [N_SHADOW];
-  logic     [LINE_W-1:0] shadow_line  [N_SHADOW];
-  longint                shadow_order [N_SHADOW];
-  logic                  shadow_parked[N_SHADOW];
-  logic                  shadow_doomed[N_SHADOW];
+  logic                  shadow_valid       [N_SHADOW];
+  logic     [      25:0] shadow_key         [N_SHADOW];
+  logic     [LINE_W-1:0] shadow_line        [N_SHADOW];
+  longint                shadow_order       [N_SHADOW];
+  logic                  shadow_parked      [N_SHADOW];
+  logic                  shadow_doomed      [N_SHADOW];
+  logic                  shadow_orphan      [N_SHADOW];
   longint                arrivals;
+
+  // The crossing queue keeps its order, so the n-th request taken is the n-th
+  // that entered it. Those that entered up to the last cycle with the
+  // requester down are orphans, and so is every request inside the stage in
+  // such a cycle.
+  longint                enq_total;
+  longint                enq_now;
+  longint                take_total;
+  longint                orphan_bound;
+  logic                  in_orphan_expected;
+  logic                  orphan_inside;
 
   logic                  in_take;
   logic                  out_take;
@@ -77,6 +94,22 @@ module edy_lock_chk
   lck_req_t              out_fixed;
 
   assign in_take = oq_lck_np_valid && lck_oq_np_ready;
+  assign enq_now = enq_total + longint'(oq_lck_np_enq[0]) + longint'(oq_lck_np_enq[1]);
+  assign in_orphan_expected = err_lck_req_down || take_total < orphan_bound;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_total    <= 0;
+      take_total   <= 0;
+      orphan_bound <= 0;
+    end else begin
+      enq_total  <= enq_now;
+      take_total <= take_total + longint'(in_take);
+      if (err_lck_req_down) begin
+        orphan_bound <= enq_now;
+      end
+    end
+  end
   assign out_take = lck_trk_np_valid && trk_lck_np_ready;
   assign in_key = {oq_lck_np.hdr.req_id, oq_lck_np.hdr.tag};
   assign out_key = {lck_trk_np.req.hdr.req_id, lck_trk_np.req.hdr.tag};
@@ -103,12 +136,18 @@ module edy_lock_chk
         park_slot = s;
       end
     end
-    shadow_full = (in_slot < 0);
-    out_known   = (out_slot >= 0);
-    park_twice  = park_push && park_slot >= 0 && shadow_parked[park_slot];
+    shadow_full   = (in_slot < 0);
+    orphan_inside = 1'b0;
+    for (int s = 0; s < N_SHADOW; s++) begin
+      if (shadow_valid[s] && shadow_orphan[s]) begin
+        orphan_inside = 1'b1;
+      end
+    end
+    out_known  = (out_slot >= 0);
+    park_twice = park_push && park_slot >= 0 && shadow_parked[park_slot];
 
     // A request that leaves live must be the oldest of its line inside
-    out_passed  = 1'b0;
+    out_passed = 1'b0;
     if (out_known && lck_trk_np.req.age != AGE_EXPIRED && !shadow_doomed[out_slot]) begin
       for (int s = 0; s < N_SHADOW; s++) begin
         if (shadow_valid[s] && s != out_slot && shadow_line[s] == out_line &&
@@ -129,11 +168,15 @@ module edy_lock_chk
         shadow_order[s]  <= 0;
         shadow_parked[s] <= 1'b0;
         shadow_doomed[s] <= 1'b0;
+        shadow_orphan[s] <= 1'b0;
       end
     end else begin
       for (int s = 0; s < N_SHADOW; s++) begin
         if (far_down_q) begin
           shadow_doomed[s] <= 1'b1;
+        end
+        if (err_lck_req_down) begin
+          shadow_orphan[s] <= 1'b1;
         end
       end
       if (park_push && park_slot >= 0) begin
@@ -150,6 +193,7 @@ module edy_lock_chk
         shadow_order[in_slot]  <= arrivals;
         shadow_parked[in_slot] <= 1'b0;
         shadow_doomed[in_slot] <= far_down_q;
+        shadow_orphan[in_slot] <= in_orphan_expected;
       end
     end
   end
@@ -175,6 +219,7 @@ module edy_lock_chk
   always_comb begin
     out_fixed = lck_trk_np;
     out_fixed.req.age = '0;
+    out_fixed.orphan = 1'b0;
   end
 
   // One lock per line, and releases of held entries only
@@ -200,6 +245,21 @@ module edy_lock_chk
   a_shadow_room :
   assert property (@(posedge clk) disable iff (!rst_n) in_take |-> !shadow_full);
 
+  // Orphans, whatever order they leave in
+  a_orphan_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_take && out_known |-> lck_trk_np.orphan == shadow_orphan[out_slot]);
+  a_orphan_after_down :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      err_lck_req_down
+  ) && lck_trk_np_valid |-> lck_trk_np.orphan);
+  a_queue_entered :
+  assert property (@(posedge clk) disable iff (!rst_n) in_take |-> take_total < enq_now);
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_orphans_q <= queue_count_q && 32'(queue_count_q) <= NPH_ADV &&
+      longint'(queue_count_q) == enq_total - take_total);
+
   // Handshakes
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -212,6 +272,8 @@ module edy_lock_chk
       out_fixed
   ) && lck_trk_np.req.age >= $past(
       lck_trk_np.req.age
+  ) && lck_trk_np.orphan >= $past(
+      lck_trk_np.orphan
   ));
   a_ready_after_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !running_q |-> !lck_oq_np_ready);
@@ -270,6 +332,12 @@ module edy_lock_chk
   cover property (@(posedge clk) disable iff (!rst_n) exit_leave && exit_grant);
   c_expired_exit :
   cover property (@(posedge clk) disable iff (!rst_n) exit_leave && !exit_grant && !far_down_q);
+  c_orphan_exit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      exit_leave && exit_orphan && !err_lck_req_down);
+  c_live_passes_orphan :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_take && !lck_trk_np.orphan && orphan_inside);
 
   // No grant on a locked line. The picked entry takes the granted line in
   // the grant cycle, so we compare it with the table as it was then.
@@ -383,11 +451,13 @@ bind edy_lock edy_lock_chk #(
     .oq_lck_np_valid(oq_lck_np_valid),
     .oq_lck_np(oq_lck_np),
     .lck_oq_np_ready(lck_oq_np_ready),
+    .oq_lck_np_enq(oq_lck_np_enq),
     .lck_trk_np_valid(lck_trk_np_valid),
     .lck_trk_np(lck_trk_np),
     .trk_lck_np_ready(trk_lck_np_ready),
     .rel_lck_valid(rel_lck_valid),
     .rel_lck_idx(rel_lck_idx),
+    .err_lck_req_down(err_lck_req_down),
     .lck_flush_done(lck_flush_done),
     .running_q(running_q),
     .far_down_q(far_down_q),
@@ -411,6 +481,9 @@ bind edy_lock edy_lock_chk #(
                   (u_in.head_line_q == u_in.data_q[u_in.head_ptr_q].hdr.addr[63:LINE_LSB] &&
                    u_in.head_kind_q == u_in.data_q[u_in.head_ptr_q].kind &&
                    (!u_in.dec_valid_q || u_in.in_head_same_line ==
-                    (u_in.head_line_q == u_in.data_q[u_in.dec_ptr_q].hdr.addr[63:LINE_LSB]))))
+                    (u_in.head_line_q == u_in.data_q[u_in.dec_ptr_q].hdr.addr[63:LINE_LSB])))),
+    .exit_orphan(exit_orphan),
+    .queue_count_q(queue_count_q),
+    .queue_orphans_q(queue_orphans_q)
 );
 // verilator lint_on UNUSEDSIGNAL

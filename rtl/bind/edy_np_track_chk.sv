@@ -9,9 +9,10 @@ module edy_np_track_chk
     input logic clk,
     input logic rst_n,
 
-    input logic    oq_trk_np_valid,
-    input np_req_t oq_trk_np,
-    input logic    trk_oq_np_ready,
+    input logic          oq_trk_np_valid,
+    input np_req_t       oq_trk_np,
+    input logic          trk_oq_np_ready,
+    input logic    [1:0] oq_trk_np_enq,
 
     input logic    trk_tx_np_valid,
     input np_out_t trk_tx_np,
@@ -58,6 +59,30 @@ module edy_np_track_chk
   logic          overdue;
   logic          tag_reused;
 
+  // The crossing queue keeps its order, so the n-th request taken is the n-th
+  // that entered it. Those that entered up to the last cycle with the
+  // requester down are orphans.
+  longint        enq_total;
+  longint        take_total;
+  longint        orphan_bound;
+  logic          take_orphan;
+
+  assign take_orphan = err_trk_req_down || take_total < orphan_bound;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enq_total    <= 0;
+      take_total   <= 0;
+      orphan_bound <= 0;
+    end else begin
+      enq_total  <= enq_total + longint'(oq_trk_np_enq[0]) + longint'(oq_trk_np_enq[1]);
+      take_total <= take_total + longint'(oq_trk_np_valid && trk_oq_np_ready);
+      if (err_trk_req_down) begin
+        orphan_bound <= enq_total + longint'(oq_trk_np_enq[0]) + longint'(oq_trk_np_enq[1]);
+      end
+    end
+  end
+
   // A completion is the last one of its request when it carries all remaining bytes
   always_comb begin
     int remaining;
@@ -77,7 +102,7 @@ module edy_np_track_chk
                          open_req_id[abort_wdata[k].hdr.tag] == abort_wdata[k].hdr.req_id;
       abort_after_data[k] = abort_matches[k] && open_sent[abort_wdata[k].hdr.tag];
     end
-    tag_reused = oq_trk_np_valid && trk_oq_np_ready && open_valid[oq_trk_np.hdr.tag] &&
+    tag_reused = oq_trk_np_valid && trk_oq_np_ready && !take_orphan && open_valid[oq_trk_np.hdr.tag] &&
                  open_req_id[oq_trk_np.hdr.tag] == oq_trk_np.hdr.req_id;
     overdue = 1'b0;
     for (int t = 0; t < N_ORIG; t++) begin
@@ -115,9 +140,8 @@ module edy_np_track_chk
             open_valid[abort_wdata[k].hdr.tag] <= 1'b0;
           end
         end
-        // Requests accepted while the requester is up are owed a completion. Those still
-        // queued when it drops were cleared above and are orphaned when they leave.
-        if (oq_trk_np_valid && trk_oq_np_ready) begin
+        // Requests of the live link are owed a completion
+        if (oq_trk_np_valid && trk_oq_np_ready && !take_orphan) begin
           open_valid[oq_trk_np.hdr.tag]  <= 1'b1;
           open_sent[oq_trk_np.hdr.tag]   <= 1'b0;
           open_req_id[oq_trk_np.hdr.tag] <= oq_trk_np.hdr.req_id;
@@ -218,6 +242,7 @@ bind edy_np_path edy_np_track_chk #(
     .oq_trk_np_valid    (oq_trk_np_valid),
     .oq_trk_np          (oq_trk_np),
     .trk_oq_np_ready    (trk_oq_np_ready),
+    .oq_trk_np_enq      (oq_trk_np_enq),
     .trk_tx_np_valid    (trk_tx_np_valid),
     .trk_tx_np          (trk_tx_np),
     .tx_trk_np_ready    (tx_trk_np_ready),

@@ -20,7 +20,6 @@ module edy_atomic
     input  lck_req_t lck_atm,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic     atm_lck_ready,
-    input  logic     trk_atm_orphan,
 
     // Reads through the tracker, their data, and reads that ended without data
     output logic                   atm_trk_rd_valid,
@@ -281,7 +280,7 @@ module edy_atomic
         if (accept && accept_idx == index) begin
           state_q[e]  <= ATM_ISSUE;
           age_q[e]    <= lck_atm.req.age;
-          orphan_q[e] <= trk_atm_orphan || err_atm_req_down;
+          orphan_q[e] <= lck_atm.orphan || err_atm_req_down;
         end
       end
     end

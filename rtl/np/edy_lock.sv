@@ -5,7 +5,8 @@
 // compared with the lock table and the side queue one cycle before the
 // decision stage, and the match vectors are kept exact as the tables change,
 // so the decision itself reads only flops. Parked requests leave through the
-// exit stage of the side queue, never through the decision stage.
+// exit stage of the side queue, never through the decision stage. Requests
+// that entered before the requester's link went down leave marked as orphans.
 module edy_lock
   import edy_pkg::*;
 #(
@@ -17,6 +18,8 @@ module edy_lock
     input  logic    oq_lck_np_valid,
     input  np_req_t oq_lck_np,
     output logic    lck_oq_np_ready,
+    // requests entering the crossing queue in this cycle, lane 0 first
+    input  logic [1:0] oq_lck_np_enq,
 
     output logic     lck_trk_np_valid,
     output lck_req_t lck_trk_np,
@@ -28,11 +31,13 @@ module edy_lock
     input logic trk_lck_age_tick,
 
     input  logic err_lck_far_down,
+    input  logic err_lck_req_down,
     output logic lck_flush_done
 );
 
   localparam int unsigned LINE_W = 64 - LINE_LSB;
   localparam int unsigned PARK_COUNT_W = $clog2(N_PARK + 1);
+  localparam int unsigned QUEUE_COUNT_W = $clog2(NPH_ADV + 1);
 
   typedef logic [LINE_W-1:0] line_t;
 
@@ -94,11 +99,38 @@ module edy_lock
   np_req_t               dec_req;
   logic      [AGE_W-1:0] dec_age;
   logic                  dec_expired;
+  logic                  dec_orphan;
   logic                  dec_load;
   logic                  dec_leave;
 
   assign lck_oq_np_ready = running_q && in_room;
   assign in_push = oq_lck_np_valid && lck_oq_np_ready;
+
+  // Orphans in the crossing queue. It holds at most NPH_ADV requests, because
+  // each one holds a header credit until it leaves. While the requester is
+  // down every request in it is an orphan, and the orphans leave first.
+  logic [QUEUE_COUNT_W-1:0] queue_count_q;
+  logic [QUEUE_COUNT_W-1:0] queue_orphans_q;
+  logic [QUEUE_COUNT_W-1:0] queue_count_next;
+  logic                     in_orphan;
+
+  assign queue_count_next = queue_count_q + QUEUE_COUNT_W'(oq_lck_np_enq[0]) +
+                            QUEUE_COUNT_W'(oq_lck_np_enq[1]) - QUEUE_COUNT_W'(in_push);
+  assign in_orphan = err_lck_req_down || (queue_orphans_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_count_q   <= '0;
+      queue_orphans_q <= '0;
+    end else begin
+      queue_count_q <= queue_count_next;
+      if (err_lck_req_down) begin
+        queue_orphans_q <= queue_count_next;
+      end else if (in_push && queue_orphans_q != '0) begin
+        queue_orphans_q <= queue_orphans_q - 1'b1;
+      end
+    end
+  end
 
   edy_lock_in u_in (
       .clk              (clk),
@@ -106,7 +138,9 @@ module edy_lock
       .in_age_tick      (trk_lck_age_tick),
       .in_push          (in_push),
       .in_wdata         (oq_lck_np),
+      .in_orphan        (in_orphan),
       .in_room          (in_room),
+      .in_req_down      (err_lck_req_down),
       .in_head_valid    (in_valid),
       .in_head_line     (head_line),
       .in_head_kind     (head_kind),
@@ -117,6 +151,7 @@ module edy_lock
       .in_dec           (dec_req),
       .in_dec_age       (dec_age),
       .in_dec_expired   (dec_expired),
+      .in_dec_orphan    (dec_orphan),
       .in_empty         (in_empty)
   );
 
@@ -194,6 +229,7 @@ module edy_lock
   np_req_t                     exit_req;
   logic     [       AGE_W-1:0] exit_age;
   line_t                       exit_line;
+  logic                        exit_orphan;
   logic                        exit_grant;
   logic                        exit_leave;
 
@@ -202,6 +238,8 @@ module edy_lock
   logic                        out_from_exit;
   lck_req_t                    out_wdata;
   logic     [       AGE_W-1:0] out_wage;
+  logic                        out_wmark;
+  logic                        out_rmark;
   logic                        out_valid;
   lck_req_t                    out_rdata;
   logic     [       AGE_W-1:0] out_rage;
@@ -335,6 +373,7 @@ module edy_lock
       .rst_n            (rst_n),
       .park_age_tick    (trk_lck_age_tick),
       .park_far_down    (err_lck_far_down),
+      .park_req_down    (err_lck_req_down),
       .park_probe_line  (park_probe_line),
       .park_probe_match (park_probe_match),
       .park_push        (park_push),
@@ -344,6 +383,7 @@ module edy_lock
       .park_push_wait   (dec_park_q),
       .park_push_blocked(park_blocked),
       .park_push_lock   (park_lock),
+      .park_push_orphan (dec_orphan),
       .park_free_slot   (park_free_slot),
       .park_empty       (park_empty),
       .park_rel_valid   (rel_lck_valid),
@@ -355,6 +395,7 @@ module edy_lock
       .exit_req         (exit_req),
       .exit_age         (exit_age),
       .exit_line        (exit_line),
+      .exit_orphan      (exit_orphan),
       .exit_grant       (exit_grant),
       .exit_leave       (exit_leave),
       .exit_lock        (lock_first_idx)
@@ -374,12 +415,16 @@ module edy_lock
       out_wdata.locked   = exit_grant;
       out_wdata.lock_idx = exit_grant ? lock_first_idx : '0;
       out_wage           = exit_age;
+      out_wmark          = exit_orphan;
     end else begin
       out_wdata.req      = dec_req;
       out_wdata.locked   = dec_to_grant;
       out_wdata.lock_idx = dec_to_grant ? lock_first_idx : '0;
       out_wage           = dec_age;
+      out_wmark          = dec_orphan;
     end
+    // The mark has flops of its own in the buffer
+    out_wdata.orphan = 1'b0;
   end
 
   edy_lock_buf #(
@@ -391,10 +436,13 @@ module edy_lock
       .buf_push    (out_push),
       .buf_wdata   (out_wdata),
       .buf_wage    (out_wage),
+      .buf_wmark   (out_wmark),
+      .buf_mark_all(err_lck_req_down),
       .buf_pop     (lck_trk_np_valid && trk_lck_np_ready),
       .buf_valid   (out_valid),
       .buf_rdata   (out_rdata),
       .buf_rage    (out_rage),
+      .buf_rmark   (out_rmark),
       .buf_full    (out_full),
       .buf_empty   (out_empty)
   );
@@ -404,6 +452,7 @@ module edy_lock
   always_comb begin
     lck_trk_np = out_rdata;
     lck_trk_np.req.age = out_rage;
+    lck_trk_np.orphan = out_rmark;
   end
 
   // Flush done comes from a flop. Nothing can be inside a cycle after the

@@ -11,7 +11,11 @@ module edy_lock_in
 
     input  logic    in_push,
     input  np_req_t in_wdata,
+    input  logic    in_orphan,
     output logic    in_room,
+
+    // every entry becomes an orphan while the requester is down
+    input logic in_req_down,
 
     // next request for the decision stage
     output logic                      in_head_valid,
@@ -27,6 +31,7 @@ module edy_lock_in
     output np_req_t             in_dec,
     output logic    [AGE_W-1:0] in_dec_age,
     output logic                in_dec_expired,
+    output logic                in_dec_orphan,
     output logic                in_empty
 );
 
@@ -44,6 +49,7 @@ module edy_lock_in
   logic      [    DEPTH-1:0][AGE_W-1:0] age_next;
   logic      [    DEPTH-1:0]            expired_q;
   logic      [    DEPTH-1:0]            same_line_q;
+  logic      [    DEPTH-1:0]            orphan_q;
   logic      [    PTR_W-1:0]            last_ptr;
   logic      [    PTR_W-1:0]            write_ptr_q;
   logic      [    PTR_W-1:0]            head_ptr_q;
@@ -93,6 +99,21 @@ module edy_lock_in
         dec_ptr_q  <= head_ptr_q;
       end
       dec_valid_q <= in_load || (dec_valid_q && !in_leave);
+    end
+  end
+
+  // Orphan marks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      orphan_q <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (in_req_down) begin
+          orphan_q[i] <= 1'b1;
+        end else if (in_push && write_ptr_q == PTR_W'(i)) begin
+          orphan_q[i] <= in_orphan;
+        end
+      end
     end
   end
 
@@ -168,6 +189,7 @@ module edy_lock_in
   assign in_dec = data_q[dec_ptr_q];
   assign in_dec_age = age_q[dec_ptr_q];
   assign in_dec_expired = expired_q[dec_ptr_q];
+  assign in_dec_orphan = orphan_q[dec_ptr_q];
   assign in_empty = (valid_q == '0);
 
 endmodule

@@ -14,6 +14,8 @@ module edy_lock_park
     input logic park_age_tick,
     // far side down, as the input before its register
     input logic park_far_down,
+    // every slot becomes an orphan while the requester is down
+    input logic park_req_down,
 
     // line of the request about to enter the decision stage
     input  logic [LINE_W-1:0] park_probe_line,
@@ -27,6 +29,7 @@ module edy_lock_park
     input  logic    [    N_PARK-1:0] park_push_wait,
     input  logic                     park_push_blocked,
     input  logic    [LOCK_IDX_W-1:0] park_push_lock,
+    input  logic                     park_push_orphan,
     output logic    [    N_PARK-1:0] park_free_slot,
     output logic                     park_empty,
 
@@ -44,6 +47,7 @@ module edy_lock_park
     output np_req_t                  exit_req,
     output logic    [     AGE_W-1:0] exit_age,
     output logic    [    LINE_W-1:0] exit_line,
+    output logic                     exit_orphan,
     output logic                     exit_grant,
     input  logic                     exit_leave,
     input  logic    [LOCK_IDX_W-1:0] exit_lock
@@ -57,6 +61,7 @@ module edy_lock_park
   logic    [N_PARK-1:0][    N_PARK-1:0] slot_wait_q;
   logic    [N_PARK-1:0]                 slot_blocked_q;
   logic    [N_PARK-1:0][LOCK_IDX_W-1:0] slot_lock_q;
+  logic    [N_PARK-1:0]                 slot_orphan_q;
   // older_q[i][j]: slot j parked before slot i
   logic    [N_PARK-1:0][    N_PARK-1:0] older_q;
 
@@ -175,6 +180,8 @@ module edy_lock_park
     end
   end
 
+  assign exit_orphan = ((slot_orphan_q & exit_slot_q) != '0);
+
   always_comb begin
     exit_req  = '0;
     exit_age  = '0;
@@ -227,6 +234,7 @@ module edy_lock_park
       slot_wait_q    <= '0;
       slot_blocked_q <= '0;
       slot_lock_q    <= '0;
+      slot_orphan_q  <= '0;
       older_q        <= '0;
     end else begin
       for (int i = 0; i < N_PARK; i++) begin
@@ -249,6 +257,14 @@ module edy_lock_park
           end else if (slot_released[i]) begin
             slot_blocked_q[i] <= 1'b0;
           end
+        end
+      end
+
+      for (int i = 0; i < N_PARK; i++) begin
+        if (park_req_down) begin
+          slot_orphan_q[i] <= 1'b1;
+        end else if (!slot_valid_q[i]) begin
+          slot_orphan_q[i] <= park_push_orphan;
         end
       end
 

@@ -14,9 +14,10 @@ module edy_np_path
     input logic clk,
     input logic rst_n,
 
-    input  logic    oq_trk_np_valid,
-    input  np_req_t oq_trk_np,
-    output logic    trk_oq_np_ready,
+    input  logic          oq_trk_np_valid,
+    input  np_req_t       oq_trk_np,
+    output logic          trk_oq_np_ready,
+    input  logic    [1:0] oq_trk_np_enq,
 
     output logic    trk_tx_np_valid,
     output np_out_t trk_tx_np,
@@ -106,6 +107,7 @@ module edy_np_path
       .oq_lck_np_valid (oq_trk_np_valid),
       .oq_lck_np       (oq_trk_np),
       .lck_oq_np_ready (trk_oq_np_ready),
+      .oq_lck_np_enq   (oq_trk_np_enq),
       .lck_trk_np_valid(lck_out_valid),
       .lck_trk_np      (lck_out),
       .trk_lck_np_ready(lck_out_ready),
@@ -113,6 +115,7 @@ module edy_np_path
       .rel_lck_idx     (rel_lck_idx),
       .trk_lck_age_tick(trk_oq_age_tick),
       .err_lck_far_down(err_trk_cpl_down),
+      .err_lck_req_down(err_trk_req_down),
       .lck_flush_done  (lck_flush_done)
   );
 
@@ -124,7 +127,6 @@ module edy_np_path
   logic trk_lck_np_ready;
   logic lck_atm_valid;
   logic atm_lck_ready;
-  logic atm_accept;
 
   assign lck_atomic = (lck_out.req.kind == KIND_FETCHADD) || (lck_out.req.kind == KIND_SWAP) ||
                       (lck_out.req.kind == KIND_CAS);
@@ -133,9 +135,7 @@ module edy_np_path
   assign lck_trk_np_valid = lck_out_valid && !to_engine;
   assign lck_atm_valid = lck_out_valid && to_engine;
   assign lck_out_ready = to_engine ? atm_lck_ready : trk_lck_np_ready;
-  assign atm_accept = lck_atm_valid && atm_lck_ready;
 
-  logic                        trk_atm_orphan;
   logic       [    N_LOCK-1:0] trk_atm_end;
   logic                        trk_lck_rel_valid;
   logic       [LOCK_IDX_W-1:0] trk_lck_rel_idx;
@@ -172,8 +172,6 @@ module edy_np_path
       .atm_trk_rd_valid   (atm_trk_rd_valid),
       .atm_trk_rd         (atm_trk_rd),
       .trk_atm_rd_ready   (trk_atm_rd_ready),
-      .atm_accept         (atm_accept),
-      .trk_atm_orphan     (trk_atm_orphan),
       .trk_atm_end        (trk_atm_end),
       .atm_trk_done       (atm_trk_done),
       .atm_trk_done_win   (atm_trk_done_win),
@@ -248,7 +246,6 @@ module edy_np_path
       .lck_atm_valid     (lck_atm_valid),
       .lck_atm           (lck_out),
       .atm_lck_ready     (atm_lck_ready),
-      .trk_atm_orphan    (trk_atm_orphan),
       .atm_trk_rd_valid  (atm_trk_rd_valid),
       .atm_trk_rd        (atm_trk_rd),
       .trk_atm_rd_ready  (trk_atm_rd_ready),

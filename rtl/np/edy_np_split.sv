@@ -22,23 +22,18 @@ module edy_np_split
     input  split_in_t atm_trk_rd,
     output logic      trk_atm_rd_ready,
 
-    // A request left the lock stage toward the engine, and whether it is orphaned
-    input  logic atm_accept,
-    output logic split_orphan_in,
-
     output logic    trk_tx_np_valid,
     output np_out_t trk_tx_np,
     input  logic    tx_trk_np_ready,
 
     // Only the far side's bdf, read request size and tag enable are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input cfg_side_t              cfg_trk_cpl,
+    input cfg_side_t cfg_trk_cpl,
     /* verilator lint_on UNUSEDSIGNAL */
-    input seq_t                   oqx_trk_seq_count,
-    input logic      [N_SLOT-1:0] oq_trk_inflight_inc,
-    input logic                   err_trk_req_down,
-    input logic                   err_trk_cpl_down,
-    input logic                   age_tick_q,
+    input seq_t      oqx_trk_seq_count,
+    input logic      err_trk_req_down,
+    input logic      err_trk_cpl_down,
+    input logic      age_tick_q,
 
     input logic [    N_TAG-1:0]                tag_alloc_q,
     input logic [    N_TAG-1:0]                tag_token_wait_q,
@@ -80,7 +75,6 @@ module edy_np_split
 );
 
   localparam int unsigned BASE_TAGS = 256;
-  localparam int unsigned QUEUED_W = 8;
 
   logic                     split_valid_q;
   // The held request keeps its whole np_req_t, of which translation fields go unused
@@ -106,7 +100,6 @@ module edy_np_split
   logic                     accept;
   logic                     accept_lock;
   logic                     accept_atm;
-  logic                     leave_lock;
   logic    [          10:0] accept_len_dw;
   logic    [          12:0] accept_total;
   logic    [          10:0] accept_piece_dw;
@@ -163,37 +156,8 @@ module edy_np_split
   logic    [           1:0] np_fifo_count;
   logic    [           1:0] np_fifo_pop;
 
-  // Orphans still queued in the crossing queue
-  logic    [  QUEUED_W-1:0] queued_q;
-  logic    [  QUEUED_W-1:0] orphan_left_q;
-  logic    [  QUEUED_W-1:0] queued_incs;
-
-  // Requests leave the crossing queue count when they leave the lock stage, toward us or
-  // toward the engine, which never happens in one cycle
-  assign queued_incs = QUEUED_W'(oq_trk_inflight_inc[0]) + QUEUED_W'(oq_trk_inflight_inc[1]);
-  assign orphan_in = err_trk_req_down || (orphan_left_q != '0);
-  assign leave_lock = accept_lock || atm_accept;
-  assign split_orphan_in = orphan_in;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queued_q      <= '0;
-      orphan_left_q <= '0;
-    end else begin
-      if (leave_lock && queued_q + queued_incs == '0) begin
-        queued_q <= '0;
-      end else begin
-        queued_q <= queued_q + queued_incs - QUEUED_W'(leave_lock);
-      end
-      // Everything in the queue while the requester is down belongs to the old link
-      if (err_trk_req_down) begin
-        orphan_left_q <= queued_q + queued_incs -
-                         QUEUED_W'(leave_lock && queued_q + queued_incs != '0);
-      end else if (leave_lock && orphan_left_q != '0) begin
-        orphan_left_q <= orphan_left_q - 1'b1;
-      end
-    end
-  end
+  // The lock stage marks the requests of the old link
+  assign orphan_in = err_trk_req_down || lck_trk_np.orphan;
 
   // Two-entry input buffer, so that ready comes from a flop and one request per
   // cycle still flows. Buffered requests keep ageing.

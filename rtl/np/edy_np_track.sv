@@ -24,12 +24,10 @@ module edy_np_track
     input  lck_req_t lck_trk_np,
     output logic     trk_lck_np_ready,
 
-    // Atomic engine: its reads, its accepts from the lock stage, its finished atomics
+    // Atomic engine: its reads and its finished atomics
     input  logic                       atm_trk_rd_valid,
     input  split_in_t                  atm_trk_rd,
     output logic                       trk_atm_rd_ready,
-    input  logic                       atm_accept,
-    output logic                       trk_atm_orphan,
     output logic       [   N_LOCK-1:0] trk_atm_end,
     input  logic                       atm_trk_done,
     input  logic       [WIN_IDX_W-1:0] atm_trk_done_win,
@@ -240,14 +238,11 @@ module edy_np_track
       .atm_trk_rd_valid   (atm_trk_rd_valid),
       .atm_trk_rd         (atm_trk_rd),
       .trk_atm_rd_ready   (trk_atm_rd_ready),
-      .atm_accept         (atm_accept),
-      .split_orphan_in    (trk_atm_orphan),
       .trk_tx_np_valid    (trk_tx_np_valid),
       .trk_tx_np          (trk_tx_np),
       .tx_trk_np_ready    (tx_trk_np_ready),
       .cfg_trk_cpl        (cfg_trk_cpl),
       .oqx_trk_seq_count  (oqx_trk_seq_count),
-      .oq_trk_inflight_inc(oq_trk_inflight_inc),
       .err_trk_req_down   (err_trk_req_down),
       .err_trk_cpl_down   (err_trk_cpl_down),
       .age_tick_q         (age_tick_q),

@@ -37,6 +37,7 @@ module edy_ord_queue
     output logic        [           1:0]      oq_regs_row_last,
     output logic                              oq_trk_np_valid,
     output np_req_t                           oq_trk_np,
+    output logic        [           1:0]      oq_trk_np_enq,
     output logic                              oq_lcq_np_valid,
     output np_req_t                           oq_lcq_np,
     output logic        [           1:0]      oq_trk_inflight_inc,
@@ -384,6 +385,8 @@ module edy_ord_queue
       .np_ret_hdr(local_np_ret_hdr),
       .np_ret_data(local_np_ret_data)
   );
+
+  assign oq_trk_np_enq = cross_np_lane;
 
   // Window in-flight counts of accepted crossing requests
   always_comb begin

@@ -258,11 +258,13 @@ package edy_pkg;
   } np_req_t;
 
   // Non-posted request after the lock stage; an atomic carries the lock
-  // entry that it holds on its line
+  // entry that it holds on its line, and an orphan was accepted before its
+  // requester's link went down
   typedef struct packed {
     np_req_t               req;
     logic                  locked;
     logic [LOCK_IDX_W-1:0] lock_idx;
+    logic                  orphan;
   } lck_req_t;
 
   // Non-posted request toward an egress

@@ -327,6 +327,7 @@ module edy_ntb
   logic                                        oq_trk_np_valid    [N_SIDE];
   np_req_t                                     oq_trk_np          [N_SIDE];
   logic                                        trk_oq_np_ready    [N_SIDE];
+  logic        [           1:0]                oq_trk_np_enq      [N_SIDE];
   logic                                        oq_lcq_np_valid    [N_SIDE];
   np_req_t                                     oq_lcq_np          [N_SIDE];
   logic                                        lcq_oq_np_ready    [N_SIDE];
@@ -456,6 +457,7 @@ module edy_ntb
         .oq_regs_row_last   (oq_split_row_last[s]),
         .oq_trk_np_valid    (oq_trk_np_valid[s]),
         .oq_trk_np          (oq_trk_np[s]),
+        .oq_trk_np_enq      (oq_trk_np_enq[s]),
         .oq_lcq_np_valid    (oq_lcq_np_valid[s]),
         .oq_lcq_np          (oq_lcq_np[s]),
         .oq_trk_inflight_inc(oq_trk_inflight_inc[s]),
@@ -589,6 +591,7 @@ module edy_ntb
         .rst_n              (rst_n),
         .oq_trk_np_valid    (oq_trk_np_valid[s]),
         .oq_trk_np          (oq_trk_np[s]),
+        .oq_trk_np_enq      (oq_trk_np_enq[s]),
         .tx_trk_np_ready    (tx_trk_np_ready[F]),
         .atm_tx_post_valid  (atm_tx_post_valid[s]),
         .atm_tx_post_hdr    (atm_tx_post_hdr[s]),
