@@ -84,9 +84,11 @@ Down state
 
 A fall of ``cfg_err_link_up`` logs a link-down event and raises ``err_down`` in the next cycle. The
 side leaves the down state once ``link_up`` is high again and the far ordering queue, the tracker
-of the path into this side and this side's egress report that they have flushed. The state lasts
-at least two cycles, so every unit sees ``err_down`` before its flush report is taken. A side whose
-link is low out of reset is not in the down state, because no fall was seen.
+of the path into this side and this side's egress report that they have flushed, and no earlier
+than 16 cycles after it entered. A request spends seven cycles in the ingress pipeline after its
+last beat, so a request whose TLP ended just before the fall still reaches the crossing queue
+while ``err_down`` is high, and the lock stage marks it as an orphan. A side whose link is low out
+of reset is not in the down state, because no fall was seen.
 
 Doorbell unit
 -------------

@@ -29,6 +29,7 @@ module edy_err_chk
 
   // Status reaches the register three cycles after its event
   localparam int unsigned EVENT_DELAY = 3;
+  localparam int unsigned DOWN_MIN_CYCLES = 16;
 
   err_evt_t [3*N_SLOT-1:0] source_evt;
 
@@ -76,6 +77,11 @@ module edy_err_chk
       link_fall |-> ##EVENT_DELAY status_q[ERR_LINK_DOWN]);
   a_down_lasts :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(err_down) |=> err_down);
+  // Long enough for the ingress pipeline to drain into the queues
+  a_down_min :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      err_down
+  ) |-> err_down [* DOWN_MIN_CYCLES]);
   a_down_exit :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       err_down

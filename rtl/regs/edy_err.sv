@@ -304,8 +304,25 @@ module edy_err
     assign count_q[t] = (saturated_q || overflow) ? '1 : {carry_q ? high_next_q : high_q, low_q};
   end
 
-  // Down state
-  side_state_e state_q;
+  // Down state. It lasts at least DOWN_MIN_CYCLES, because a request whose
+  // TLP ended just before the link fell spends seven more cycles in the
+  // ingress pipeline, and it must reach its queue while the side is down so
+  // that the lock stage counts it among the orphans.
+  localparam int unsigned DOWN_MIN_CYCLES = 16;
+  localparam int unsigned DOWN_COUNT_W = $clog2(DOWN_MIN_CYCLES + 1);
+
+  side_state_e                    state_q;
+  logic        [DOWN_COUNT_W-1:0] down_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_cycles_q <= '0;
+    end else if (state_q == SIDE_UP) begin
+      down_cycles_q <= '0;
+    end else if (down_cycles_q != DOWN_COUNT_W'(DOWN_MIN_CYCLES)) begin
+      down_cycles_q <= down_cycles_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,7 +332,8 @@ module edy_err
         SIDE_UP: if (link_fall) state_q <= SIDE_DOWN_ENTER;
         SIDE_DOWN_ENTER: state_q <= SIDE_DOWN;
         SIDE_DOWN: begin
-          if (cfg_err_link_up && oq_err_flush_done && trk_err_flush_done && tx_err_idle) begin
+          if (cfg_err_link_up && oq_err_flush_done && trk_err_flush_done && tx_err_idle &&
+              down_cycles_q == DOWN_COUNT_W'(DOWN_MIN_CYCLES)) begin
             state_q <= SIDE_UP;
           end
         end

@@ -396,7 +396,8 @@ async def test_error_write_meets_read(dut):
 
 @cocotb.test()
 async def test_down_state(dut):
-    """A link fall enters the down state, which ends once the link is back and flushed."""
+    """A link fall enters the down state, which ends once the link is back and flushed, and no
+    earlier than 16 cycles after it began."""
     random.seed(25)
     harness = Harness(dut)
     await harness.start()
@@ -414,16 +415,16 @@ async def test_down_state(dut):
     await harness.idle(5)
     assert dut.down.value.to_unsigned() == 0b10, "left down before the flush"
     harness.flush_ok = [1, 1]
-    await harness.idle(2)
+    await harness.idle(20)
     assert dut.down.value.to_unsigned() == 0b00
-    # A bounce of one cycle still gives a down state of at least two cycles
+    # A bounce of one cycle still gives a down state of at least 16 cycles
     harness.link_up = [0, 1]
     await harness.cycle()
-    assert dut.down.value.to_unsigned() & 1
     harness.link_up = [1, 1]
-    await harness.cycle()
-    assert dut.down.value.to_unsigned() & 1
-    await harness.idle(2)
+    for index in range(16):
+        await harness.cycle()
+        assert dut.down.value.to_unsigned() & 1, f"down state left after {index + 1} cycles"
+    await harness.idle(3)
     assert dut.down.value.to_unsigned() == 0
     await harness.expect(0, 0x3100 + 4 * ERR_LINK_DOWN, 1)
 
