@@ -12,7 +12,8 @@ TESTS_common := test_no_park_throughput test_random_mix test_random_down_and_exp
   test_p1_back_to_back_atomics test_p2_release_meets_new_atomic test_p3_parked_leave_in_order \
   test_p4_full_side_queue_drains test_p4_exit_without_entry test_parked_atomic_first \
   test_expiry_while_parked \
-  test_far_down_full_side_queue test_reset_mid_traffic
+  test_far_down_full_side_queue test_requester_down_orphans test_random_requester_down \
+  test_reset_mid_traffic
 TESTS_lock32 := $(TESTS_common)
 TESTS_lock8 := $(TESTS_common)
 TESTS_lock64 := $(TESTS_common)

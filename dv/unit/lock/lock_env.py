@@ -1,5 +1,5 @@
-"""Testbench of the lock stage: request driver, downstream that holds and releases lock
-entries, age ticks and the far side's down state."""
+"""Testbench of the lock stage: request driver with the crossing queue in front, downstream that
+holds and releases lock entries, age ticks and the down states of both sides."""
 
 import random
 from collections import deque
@@ -10,10 +10,11 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from lock_model import KIND_CAS, KIND_FETCHADD, KIND_SWAP, LockModel, Request
 from np_pack import NP_REQ, Struct
 
-LCK_REQ = Struct(("req", NP_REQ), ("locked", 1), ("lock_idx", 6))
+LCK_REQ = Struct(("req", NP_REQ), ("locked", 1), ("lock_idx", 6), ("orphan", 1))
 LOCK_IDX_W = 6
 KIND_MRD, KIND_UNSUP_NP = 1, 8
 DEST_CROSS = 0
+NPH_ADV = 64
 ATOMIC_KINDS = (KIND_FETCHADD, KIND_SWAP, KIND_CAS)
 
 
@@ -27,12 +28,17 @@ class Bench:
         self.cycle = 0
         self.next_ident = 0
         self.pending = deque()
+        self.queue = deque()
         self.current = None
+        # Requests enter the crossing queue ahead of time, else as they are first offered
+        self.queue_ahead = False
+        self.enq_prob = 1.0
         self.in_valid_prob = 1.0
         self.out_ready_prob = 1.0
         self.tick_prob = 0.0
         self.tick_next = False
         self.far_down = False
+        self.req_down = False
         self.hold = lambda request: self.rng.randrange(1, 20)
         self.releases = []
         self.manual_hold = set()
@@ -64,6 +70,7 @@ class Bench:
         await Timer(100, unit="ps")
         dut.rst_n.value = 1
         self.model.reset()
+        self.queue.clear()
         self.current = None
         self.releases = []
         self.manual_hold = set()
@@ -77,6 +84,8 @@ class Bench:
         dut.rel_lck_idx.value = 0
         dut.trk_lck_age_tick.value = 0
         dut.err_lck_far_down.value = 0
+        dut.err_lck_req_down.value = 0
+        dut.oq_lck_np_enq.value = 0
 
     # Requests
     def make(self, address, kind=KIND_MRD, age=0, operand=None):
@@ -119,9 +128,26 @@ class Bench:
         self.ready_log.append(ready)
         self.flush_log.append(int(dut.lck_flush_done.value))
 
+        # Crossing queue, two entries a cycle at most. A request entered in this cycle is
+        # offered from the next.
+        entered = []
+        if self.queue_ahead:
+            while (self.pending and len(entered) < 2 and len(self.queue) + len(entered) +
+                   (self.current is not None) < NPH_ADV and self.rng.random() < self.enq_prob):
+                entered.append(self.pending.popleft())
+
         # Request toward the stage, held until taken
-        if self.current is None and self.pending and self.rng.random() < self.in_valid_prob:
-            self.current = self.pending.popleft()
+        if (self.current is None and (self.queue or self.pending)
+                and self.rng.random() < self.in_valid_prob):
+            if self.queue:
+                self.current = self.queue.popleft()
+            elif self.pending and not self.queue_ahead:
+                self.current = self.pending.popleft()
+                entered.append(self.current)
+        for request in entered:
+            model.enter(request, self.req_down)
+        self.queue.extend(request for request in entered if request is not self.current)
+        dut.oq_lck_np_enq.value = (1 << len(entered)) - 1
         if self.current is not None:
             dut.oq_lck_np_valid.value = 1
             dut.oq_lck_np.value = NP_REQ.pack(self.current.fields)
@@ -159,6 +185,7 @@ class Bench:
         self.tick_next = False
         dut.trk_lck_age_tick.value = int(tick)
         dut.err_lck_far_down.value = int(self.far_down)
+        dut.err_lck_req_down.value = int(self.req_down)
 
         skip = set()
         if in_take:
@@ -169,6 +196,8 @@ class Bench:
         if tick:
             model.tick(skip)
         model.far_down(self.far_down)
+        if self.req_down:
+            model.requester_down(list(self.queue) + ([self.current] if self.current else []))
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -190,7 +219,8 @@ class Bench:
         raise AssertionError(f"request {ident} holds no entry")
 
     def all_done(self):
-        return not self.pending and self.current is None and not self.model.inside
+        return (not self.pending and not self.queue and self.current is None
+                and not self.model.inside)
 
     def left(self, request):
         return request.left_at is not None

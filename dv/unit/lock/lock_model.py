@@ -2,7 +2,9 @@
 
 The model follows the rules of the specification (Lock table and side queue) and of the protocol
 model (P1 to P4). It does not predict cycles. It checks every request that leaves against the
-requests still inside and the lock entries that the downstream still holds.
+requests still inside and the lock entries that the downstream still holds, and checks its orphan
+flag: a request is an orphan when the requester was down in any cycle from the one in which it
+entered the crossing queue to the one before it left.
 """
 
 from dataclasses import dataclass, field
@@ -28,6 +30,9 @@ class Request:
     accepted_at: int = 0
     ticks: int = 0
     doomed: bool = False
+    orphan: bool = False
+    entered: bool = False
+    entry_order: int = 0
     down_throughout: bool = False
     entry_age: int = 0
     left_at: int = None
@@ -57,6 +62,7 @@ class LockModel:
         self.by_key = {}
         self.held = {}
         self.arrivals = 0
+        self.entries = 0
         self.done = []
         self.errors = []
 
@@ -64,6 +70,17 @@ class LockModel:
         self.errors.append(text)
 
     # Events of one cycle, in the order the testbench applies them
+    def enter(self, request, req_down):
+        """The request enters the crossing queue in front of the stage."""
+        request.entered = True
+        request.entry_order = self.entries
+        self.entries += 1
+        request.orphan = req_down
+
+    def requester_down(self, queued):
+        for request in list(queued) + list(self.inside.values()):
+            request.orphan = True
+
     def accept(self, request, cycle, tick, far_down):
         request.arrival = self.arrivals
         self.arrivals += 1
@@ -72,6 +89,8 @@ class LockModel:
         request.entry_age = min(self.age_expired, request.fields["age"] + int(tick))
         request.doomed = far_down
         request.down_throughout = far_down
+        if not request.entered:
+            self.error(f"cycle {cycle}: request {request.ident} taken before it entered the queue")
         if request.key in self.by_key:
             self.error(f"key {request.key} reused while inside")
         self.inside[request.ident] = request
@@ -112,6 +131,10 @@ class LockModel:
         if age != self.expected_age(request):
             self.error(f"cycle {cycle}: request {request.ident} age {age}, "
                        f"expected {self.expected_age(request)}")
+
+        if bool(out["orphan"]) != request.orphan:
+            self.error(f"cycle {cycle}: request {request.ident} left with orphan {out['orphan']}, "
+                       f"expected {int(request.orphan)}")
 
         expired = age == self.age_expired
         live = not (expired or request.doomed)

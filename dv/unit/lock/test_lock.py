@@ -372,6 +372,91 @@ async def test_far_down_full_side_queue(dut):
     dut._log.info(f"flush of {inside} parked and queued requests took {flushed} cycles")
 
 
+def passed_orphans(bench):
+    """Live requests that left ahead of an orphan which entered the crossing queue before them."""
+    done = bench.model.done
+    return sum(1 for live in done if not live.orphan
+               for old in done if old.orphan and old.entry_order < live.entry_order
+               and old.left_at > live.left_at)
+
+
+@lock_test
+async def test_requester_down_orphans(dut):
+    """The requester's link drops and returns within three cycles while requests of one line
+    are parked behind a held atomic and more wait in the crossing queue. Requests of other lines
+    sent after the link returns pass the parked ones, and exactly the requests that entered the
+    queue before the drop leave marked as orphans."""
+    bench = await new_bench(dut, seed=91)
+    bench.queue_ahead = True
+    owner = held_atomic(bench, HOT[0])
+    parked = [bench.atomic(HOT[0] + 8) if i % 2 else bench.read(HOT[0] + 16) for i in range(8)]
+    await bench.run(30)
+    assert not any(bench.left(r) for r in parked)
+    bench.in_valid_prob = 0.0
+    queued = [bench.read(cold_line(bench, 100 + i)) if i % 2 else bench.atomic(HOT[1])
+              for i in range(6)]
+    await bench.run(5)
+    assert len(bench.queue) == len(queued), "requests did not wait in the crossing queue"
+    bench.req_down = True
+    await bench.run(3)
+    bench.req_down = False
+    bench.in_valid_prob = 1.0
+    fresh = [bench.read(cold_line(bench, 200 + i)) if i % 2 else bench.atomic(cold_line(bench, 300 + i))
+             for i in range(10)]
+    fresh_same = [bench.atomic(HOT[0]), bench.read(HOT[0] + 32)]
+    assert await bench.run_until(lambda: all(bench.left(r) for r in fresh), 200), \
+        "requests of the new link did not pass the parked ones"
+    assert not any(bench.left(r) for r in parked + fresh_same)
+    bench.release_now(owner.ident)
+    await settle(bench)
+    assert all(r.out["orphan"] for r in parked + queued), "an old request left live"
+    assert not any(r.out["orphan"] for r in [owner] + fresh + fresh_same), "a new request left orphaned"
+    assert passed_orphans(bench) >= len(fresh)
+
+
+@lock_test
+async def test_random_requester_down(dut):
+    """Random traffic through a crossing queue that fills ahead of the stage, with short down
+    periods of the requester's link at random times, down periods of the far side and expiry.
+    The model checks the orphan flag of every request that leaves."""
+    bench = await new_bench(dut, seed=97)
+    bench.queue_ahead = True
+    bench.enq_prob = 0.6
+    bench.in_valid_prob = 0.8
+    bench.out_ready_prob = 0.8
+    bench.tick_prob = 0.005
+    bench.hold = lambda request: bench.rng.randrange(0, 3 * N_LOCK)
+
+    def pulse(bench):
+        if bench.req_down:
+            bench.req_down = bench.rng.random() < 0.5
+        else:
+            bench.req_down = bench.rng.random() < 0.004
+        if bench.far_down:
+            bench.far_down = bench.rng.random() < 0.7
+        else:
+            bench.far_down = bench.rng.random() < 0.001
+
+    bench.hooks.append(pulse)
+    for _ in range(40):
+        for _ in range(50):
+            hot = bench.rng.random() < 0.6
+            address = bench.rng.choice(HOT) + bench.rng.randrange(0, 64, 8) if hot else cold_line(bench)
+            bench.atomic(address) if bench.rng.random() < 0.5 else bench.read(address)
+        await bench.run(bench.rng.randrange(40, 120))
+    await settle(bench, 60000)
+    orphans = sum(r.orphan for r in bench.model.done)
+    passed = passed_orphans(bench)
+    dut._log.info(f"{orphans} orphans of {len(bench.model.done)} requests, {passed} passes")
+    assert orphans > 100 and len(bench.model.done) - orphans > 100, "too few orphans or live requests"
+    assert passed > 20, "too few live requests passed an orphan"
+    bench.hooks.clear()
+    bench.req_down = False
+    bench.far_down = False
+    assert await bench.run_until(lambda: not bench.releases, 1000)
+    bench.finish()
+
+
 @lock_test
 async def test_reset_mid_traffic(dut):
     """Reset in the middle of traffic with parked requests and held entries, then a request in

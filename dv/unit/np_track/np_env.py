@@ -173,6 +173,7 @@ class Bench:
         dut.regs_trk_req.value = 0
         dut.regs_trk_timeout_us.value = self.timeout_us
         dut.oq_trk_inflight_inc.value = 0
+        dut.oq_trk_np_enq.value = 0
         dut.oq_trk_inflight_win.value = 0
         dut.err_trk_req_down.value = 0
         dut.err_trk_cpl_down.value = 0
@@ -321,7 +322,9 @@ class Bench:
                 self.current_fresh = False
         else:
             dut.oq_trk_np_valid.value = 0
+        # A request enters the crossing queue in the cycle it is first offered
         dut.oq_trk_inflight_inc.value = inc
+        dut.oq_trk_np_enq.value = inc
         dut.oq_trk_inflight_win.value = win
 
         beat = self.next_beat()

@@ -13,7 +13,9 @@ module edy_lock_formal
     input logic [1:0]                 rel_valid,
     input logic [1:0][LOCK_IDX_W-1:0] rel_idx,
     input logic                       age_tick,
-    input logic                       far_down
+    input logic                       far_down,
+    input logic [1:0]                 in_enq,
+    input logic                       req_down
 );
 
   localparam int unsigned N_LOCK = N_LOCK_MIN;
@@ -60,10 +62,22 @@ module edy_lock_formal
     else if (in_take) arrivals <= arrivals + 4'd1;
   end
 
+  // Requests enter the crossing queue, two a cycle at most, and are offered
+  // from the cycle after
+  logic [4:0] entered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) entered <= '0;
+    else entered <= entered + 5'(in_enq[0]) + 5'(in_enq[1]);
+  end
+
   always_comb begin
     assume (in_age <= AGE_EXPIRED);
     if (arrivals == 4'(N_ARRIVAL - 1)) assume (!in_valid);
     assume (in_line_pick != 2'd3);
+    assume (in_enq != 2'b10);
+    assume (entered + 5'(in_enq[0]) + 5'(in_enq[1]) < 5'(N_ARRIVAL));
+    if (in_valid) assume (5'(arrivals) < entered);
   end
 
   // Entries held by atomics that have left the stage, or leave in this cycle.
@@ -117,6 +131,8 @@ module edy_lock_formal
       .rel_lck_idx     (rel_idx),
       .trk_lck_age_tick(age_tick),
       .err_lck_far_down(far_down),
+      .oq_lck_np_enq   (in_enq),
+      .err_lck_req_down(req_down),
       .lck_flush_done  (flush_done)
   );
 

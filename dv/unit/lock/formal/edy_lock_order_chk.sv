@@ -12,6 +12,7 @@ module edy_lock_order_chk
     input logic    oq_lck_np_valid,
     input np_req_t oq_lck_np,
     input logic    lck_oq_np_ready,
+    input logic [1:0] oq_lck_np_enq,
 
     input logic     lck_trk_np_valid,
     input lck_req_t lck_trk_np,
@@ -20,6 +21,7 @@ module edy_lock_order_chk
     input logic [1:0]                 rel_lck_valid,
     input logic [1:0][LOCK_IDX_W-1:0] rel_lck_idx,
     input logic                       lck_flush_done,
+    input logic                       err_lck_req_down,
 
     input logic                          far_down_q,
     input logic [N_LOCK-1:0]             lock_valid_q,
@@ -61,6 +63,33 @@ module edy_lock_order_chk
         doomed_q[in_id] <= far_down_q;
         line_q[in_id]   <= oq_lck_np.hdr.addr[63:LINE_LSB];
       end
+    end
+  end
+
+  // Orphans. The crossing queue keeps its order, so arrival n is the n-th
+  // request that entered it. Those that entered up to the last cycle with the
+  // requester down are orphans, and so is every request inside in such a cycle.
+  logic [       ID_W:0] entered_q;
+  logic [       ID_W:0] entered_now;
+  logic [       ID_W:0] orphan_bound_q;
+  logic [N_ARRIVAL-1:0] orphan_q;
+  logic                 in_orphan;
+
+  assign entered_now = entered_q + (ID_W + 1)'(oq_lck_np_enq[0]) + (ID_W + 1)'(oq_lck_np_enq[1]);
+  assign in_orphan   = err_lck_req_down || ({1'b0, in_id} < orphan_bound_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entered_q      <= '0;
+      orphan_bound_q <= '0;
+      orphan_q       <= '0;
+    end else begin
+      entered_q <= entered_now;
+      if (err_lck_req_down) begin
+        orphan_bound_q <= entered_now;
+        orphan_q       <= '1;
+      end
+      if (in_take) orphan_q[in_id] <= in_orphan;
     end
   end
 
@@ -137,6 +166,7 @@ module edy_lock_order_chk
       if (out_take) begin
         assert (inside_q[out_id]);
         if (lck_trk_np.req.age != AGE_EXPIRED && !doomed_q[out_id]) assert (!out_passed);
+        assert (lck_trk_np.orphan == orphan_q[out_id]);
       end
 
       // Nothing lost: an empty stage holds no request
@@ -163,6 +193,7 @@ module edy_lock_order_chk
     if (rst_n) begin
       cover (exit_leave && exit_grant);
       cover (exit_leave && !exit_grant && !far_down_q);
+      cover (out_take && !lck_trk_np.orphan && (inside_q & orphan_q) != '0);
       cover (lck_flush_done && exit_grant_seen_q && exit_read_seen_q);
     end
   end
@@ -177,12 +208,14 @@ bind edy_lock edy_lock_order_chk #(
     .oq_lck_np_valid (oq_lck_np_valid),
     .oq_lck_np       (oq_lck_np),
     .lck_oq_np_ready (lck_oq_np_ready),
+    .oq_lck_np_enq   (oq_lck_np_enq),
     .lck_trk_np_valid(lck_trk_np_valid),
     .lck_trk_np      (lck_trk_np),
     .trk_lck_np_ready(trk_lck_np_ready),
     .rel_lck_valid   (rel_lck_valid),
     .rel_lck_idx     (rel_lck_idx),
     .lck_flush_done  (lck_flush_done),
+    .err_lck_req_down(err_lck_req_down),
     .far_down_q      (far_down_q),
     .lock_valid_q    (lock_valid_q),
     .lock_line_q     (lock_line_q),
