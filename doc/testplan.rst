@@ -104,6 +104,12 @@ Top-level tests
    * - An orphaned completion after the requester's link returns (R2-4)
      - ``test_r2_orphaned_completion``
      -
+   * - Requester's link back within three cycles with same-line requests parked, then requests of other lines on the old tags
+     - ``test_quick_bounce_parked_orphans``
+     -
+   * - Requester's link down for one, two and eight cycles just after a read has entered
+     - ``test_bounce_behind_accepted_read``
+     -
    * - Link down in mid-write at the source, the far TX nullifies (DR6)
      - ``test_dr6_link_down_mid_write``
      - ``plan.link.mid_tlp``

@@ -1,10 +1,12 @@
 """Link-down containment on either side."""
 
 from env.controller import Policy
-from model import Err
+from model import Err, Kind, mem_read
 from model.regs import REG_ERR_STATUS, REG_ID
 from model.tlp import CPL_CA
-from bench import FAR, SIDES, case, random_bytes
+from bench import FAR, HOST_ID, SIDES, case, random_bytes
+from test_atomics import DIRECT, FABRIC, LINE
+from test_atomics_errors import ErrorBase, amount
 from test_posted import WIN_OFFSET, PostedBase
 from test_reads import WIN_OFFSET as READ_OFFSET
 from test_reads import ReadBase
@@ -185,3 +187,101 @@ class LinkDownMidTlpBothSides(LinkDropBase):
             await self.quiet(timeout=60000)
             self.check_memory([source])
             await self.check_far_alive(source)
+
+
+class BounceBase(ErrorBase):
+    async def bounce(self, side, cycles):
+        """Link of `side` down for `cycles` cycles, then up until its down state has ended."""
+        ctl = self.env.ctl[side]
+        ctl.set_link(0)
+        await self.cycles(cycles)
+        ctl.set_link(1)
+        await self.cycles(60)
+
+    def check_read(self, tag, offset, count, what):
+        data, good = self.catchers["a"].data(tag)
+        expected = bytes(self.shadow_of("a", DIRECT)[offset:offset + count])
+        assert good and data == expected, f"{what} read tag {tag} returned {data.hex()}, expected {expected.hex()}"
+        assert len(self.catchers["a"].got[tag]) == 1, f"{what} read tag {tag} got extra completions"
+
+
+@case("test_quick_bounce_parked_orphans", timeout_us=30000)
+class QuickBounceParkedOrphans(BounceBase):
+    """A native FetchAdd held at host B locks a line, and atomics and reads of that line park behind
+    it. Link A drops and returns within three cycles, and host A then sends reads and emulated
+    atomics of other lines, half of them on the tags of the parked requests. Every new request is
+    answered while the old ones are still parked, and no request of the old link is ever answered,
+    before or after the line is released."""
+
+    async def scenario(self):
+        await self.setup(hold_atomics=True)
+        far_host = self.far_hosts["a"]
+        line = 0x6000
+        first = self.issue(DIRECT, line, Kind.FETCHADD, amount(1))
+        await self.wait_for(lambda: far_host.held_atomics(), "the first FetchAdd never reached host B")
+        parked = [first]
+        for index in range(12):
+            if index % 3 == 2:
+                parked.append(self.read(DIRECT, line + 16, 16))
+            else:
+                place = FABRIC if index % 2 else DIRECT
+                parked.append(self.issue(place, line + 8 * (index % 4), Kind.FETCHADD, amount(index + 2)))
+        await self.cycles(200)
+        assert len(far_host.atomics) == 1 and not far_host.reads, "a request passed the locked line"
+
+        await self.bounce("a", 3)
+        reads = []
+        atomics = []
+        for index in range(16):
+            tag = parked[index // 2] if index % 2 else None
+            offset = 0x8000 + 0x100 * index
+            if index % 4 < 2:
+                reads.append((self.read(DIRECT, offset, 32, tag=tag), offset))
+            else:
+                expected = self.expect("a", FABRIC, offset, Kind.FETCHADD, amount(index + 100))
+                atomics.append((self.issue(FABRIC, offset, Kind.FETCHADD, amount(index + 100), tag=tag), expected))
+        fresh = [tag for tag, _ in reads + atomics]
+        await self.wait(fresh, timeout=5000)
+        for tag, offset in reads:
+            self.check_read(tag, offset, 32, "new")
+        for tag, expected in atomics:
+            self.check_old(tag, expected, what="new FetchAdd")
+        assert len(far_host.atomics) == 1, "a parked request left before the line was released"
+
+        far_host.hold_atomics = False
+        await far_host.release_atomics()
+        await self.quiet(timeout=60000)
+        leaked = [tag for tag in parked if tag not in fresh and self.catchers["a"].got[tag]]
+        assert not leaked, f"completions of orphaned requests reached host A: tags {leaked}"
+        for tag in fresh:
+            count = len(self.catchers["a"].got[tag])
+            assert count == 1, f"tag {tag} got {count} completions"
+        self.adopt_far_memory(line, LINE)
+        self.check_far_memory()
+        self.finish()
+
+
+@case("test_bounce_behind_accepted_read", timeout_us=30000)
+class BounceBehindAcceptedRead(BounceBase):
+    """Link A drops in the cycle after the last beat of a read has entered the bridge, for one,
+    two and eight cycles. The read was accepted before the drop, so it is never answered, and a
+    read that host A then sends on the same tag returns its own data."""
+
+    async def scenario(self):
+        await self.setup()
+        for round_index, cycles in enumerate((1, 2, 8)):
+            tag = self.tag()
+            old_offset = 0x3000 + 0x200 * round_index
+            address = self.bar("a", 2) + self.bar2_offset(DIRECT, old_offset)
+            item = self.send("a", mem_read(address, 64, HOST_ID, tag), bar=2)
+            await self.wait_for(lambda: item.end_cycle is not None, "the read never entered the bridge")
+            await self.bounce("a", cycles)
+            await self.cycles(300)
+            assert not self.catchers["a"].got[tag], f"the read sent before a {cycles}-cycle drop was answered"
+            new_offset = old_offset + 0x100
+            self.read(DIRECT, new_offset, 64, tag=tag)
+            await self.wait([tag], timeout=5000)
+            await self.cycles(300)
+            self.check_read(tag, new_offset, 64, f"after a {cycles}-cycle drop,")
+        await self.quiet(timeout=60000)
+        self.finish()
