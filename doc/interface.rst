@@ -835,10 +835,23 @@ bridge contains it:
   far host);
 * traffic between the live side and the bridge's own BARs goes on.
 
-The side leaves its down state when the flush is complete and ``link_up``
-is high again. The drop is logged once as link down, and a TLP that it cut
-is logged as link down a second time. Neither logs a header, so
-``ERR_HDR_LOG`` reads zero when one of them is the first error.
+The side leaves its down state when the flush is complete, ``link_up`` is
+high again and at least 16 cycles have passed since the side entered it. The
+drop is logged once as link down, and a TLP that it cut is logged as link
+down a second time. Neither logs a header, so ``ERR_HDR_LOG`` reads zero when
+one of them is the first error.
+
+The requests of the old link are exactly the non-posted requests whose TLP
+ended before ``link_up`` fell. None of them is ever answered, whatever order
+they leave the bridge's queues in. Requests that the host sends after its
+side has left the down state are answered as usual, even when they pass
+parked requests of the old link or reuse their tags. For example, host A's
+FetchAdd F1 holds a line at host B, and a FetchAdd F2 and a read R1 of that
+line are parked behind it. Link A drops for a few cycles. Host A then sends a
+read R2 of another line with the tag of F2. R2 is answered at once, and F1,
+F2 and R1 are never answered, even after host B completes F1. A request that
+arrives after ``link_up`` is high again but before the side has left its
+down state may be answered or not.
 
 Registers
 =========

@@ -177,12 +177,3 @@ Ports
    * - ``atm_trk_done``, ``atm_trk_done_win``
      - out
      - An atomic finished toward its requester, for the window's in-flight count
-
-Known limits
-------------
-
-The tracker tells orphans from live requests by counting the requests that were in the
-crossing queue or the lock stage when the requester went down, and marking that many as
-they leave the lock stage. The side queue lets later requests pass parked ones, so after a
-quick link return a parked request of the old link can leave after a new one and the wrong
-one is orphaned.

@@ -23,8 +23,11 @@ The wrapper instantiates ``edy_lock`` with ``N_LOCK = 8``, the smallest size the
 The side queue keeps its 32 slots, because its size is fixed in the package. Requests are drawn
 from three lines (0, 1 and 2^57, so the line compare is exercised at both ends of the line
 number) and any of the four kinds (read, FetchAdd, Swap, CAS). Their age is free up to expiry.
-The age tick, the far-side-down input and the tracker's ready are free in every cycle. The tag
-of each request is its arrival number, which lets the checker tell arrival order from the tag.
+The age tick, the far-side-down input, the requester-down input and the tracker's ready are free
+in every cycle. Requests enter the crossing queue ahead of the stage, up to two per cycle and at
+least a cycle before they are offered, at free times. The tag of each request is its arrival
+number, which lets the checker tell arrival order from the tag. Because the queue keeps its order,
+the arrival number is also the request's place in the order of entry.
 
 Releases come from a free environment with two rules. An entry may be released only while an
 atomic that left the stage with it has not been released yet, or in the very cycle that atomic
@@ -53,15 +56,18 @@ atomics in flight by entry, and asserts:
      - ``a_same_line_order``
    * - when the stage reports itself empty, no accepted request is inside (nothing lost)
      - ``a_flush_nothing_inside``
+   * - a request leaves marked as an orphan exactly when it entered the crossing queue in or before a cycle with the requester down, or was inside the stage in such a cycle
+     - ``a_orphan_exact``
 
 Expired requests and requests while the far side is down pass without a lock, as the
 specification allows, so only the order property exempts them.
 
 The proof is bounded at 14 cycles from reset. The stage takes requests from the third cycle on,
 so up to 12 requests arrive. That is enough for the side queue to work, and a second run
-(``lock_cover``, same wrapper, cover mode, 16 cycles) shows it. A parked atomic leaves with a new
-lock (first in cycle 8), a parked read leaves (cycle 9), and the stage drains after both (cycle
-13), so the proof reaches one cycle past the first full drain. Each further cycle makes the proof
+(``lock_cover``, same wrapper, cover mode, 16 cycles) shows it. A parked read leaves (first in
+cycle 8), a parked atomic leaves with a new lock (cycle 9), and the stage drains after both (cycle
+13), so the proof reaches one cycle past the first full drain. A request that entered after the
+requester went down leaves while an orphan is still parked in cycle 8. Each further cycle makes the proof
 about three times longer. The proof runs on abc's bmc3, which reached this depth sooner than
 smtbmc with yices or bitwuzla.
 
@@ -124,18 +130,18 @@ Results
      - depth
      - result
      - run time
-   * - ``lock``, the seven lock properties
+   * - ``lock``, the eight lock properties
      - ``edy_lock``, 8 entries, 32 side-queue slots, three lines
      - abc bmc3
      - 14 cycles
      - pass
-     - 125 s
-   * - ``lock_cover``, side-queue exits and drain reached
+     - 325 s
+   * - ``lock_cover``, side-queue exits, a new request past an orphan, and drain reached
      - as above
      - smtbmc yices
      - 16 cycles
-     - all three covers reached
-     - 41 s
+     - all four covers reached
+     - 60 s
    * - ``tx_sched``, posted waits at most 9 beats
      - ``edy_tx_sched`` and ``edy_tx_split``, all five sources
      - abc pdr

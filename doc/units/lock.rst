@@ -178,9 +178,42 @@ goes down. ``lck_flush_done`` comes from a flop and is high in the cycle
 after one in which the input ring, the side queue, the exit stage and the
 output buffer were all empty and no request was taken.
 
-Reset clears the lock table, the side queue and the control state of the
-input ring and the output buffer. Payloads and ages are written before any
-use and are not reset.
+Requester link down
+-------------------
+
+When the requester's link drops, the requests it had sent must never be
+answered, even after the link is back and the host has sent new requests
+that pass the old ones in the side queue. We mark each old request as an
+orphan and carry the mark to the issue stage in ``lck_trk_np.orphan``. A
+request is an orphan when it entered the crossing queue in or before the
+last cycle in which ``err_lck_req_down`` was high.
+
+The crossing queue keeps its requests in RAM and in order, so there we only
+count. ``oq_lck_np_enq`` flags each request that enters the queue, and the
+stage counts the requests between their entry and the input ring. In every
+cycle with ``err_lck_req_down`` high the orphan count is set to the number of
+requests in the queue, and the next that many requests taken from the queue
+are orphans. The queue never holds more than ``NPH_ADV`` (64) requests,
+because each one keeps its header credit until it leaves, so both counts are
+7 bits wide.
+
+Inside the stage every entry of the input ring, every side-queue slot and
+both entries of the output buffer have an orphan flop with reset. The mark
+moves with its request from one place to the next, and every one of these
+flops is set in each cycle with ``err_lck_req_down`` high. The mark is
+therefore right whatever order the requests leave in. It reaches the output
+from a flop, so it lags the down input by a cycle, and the tracker and the
+atomic engine OR in ``err_trk_req_down`` of the same cycle.
+
+For example, atomic A0 of host A holds line L while atomic A1 and read R2 of
+L are parked and read R3 of another line waits in the crossing queue. Link A
+drops for three cycles. A1, R2 and R3 are marked, and R3 leaves as an orphan.
+After the link returns host A sends read R4 to a third line, and R4 passes A1
+and R2 and leaves unmarked. A1 and R2 leave marked once A0 is released.
+
+Reset clears the lock table, the side queue, the orphan counts and the
+control state of the input ring and the output buffer. Payloads and ages are
+written before any use and are not reset.
 ``lck_oq_np_ready`` is low in reset and in the first cycle after it.
 
 Ports
@@ -196,10 +229,15 @@ Ports
    * - ``oq_lck_np_valid``, ``oq_lck_np``, ``lck_oq_np_ready``
      - in, in, out
      - Head of the crossing non-posted queue, ``np_req_t``.
+   * - ``oq_lck_np_enq[1:0]``
+     - in
+     - Requests entering the crossing non-posted queue in this cycle, lane 0
+       first. A request enters at least a cycle before it is at the head.
    * - ``lck_trk_np_valid``, ``lck_trk_np``, ``trk_lck_np_ready``
      - out, out, in
      - Request toward the issue stage, ``lck_req_t``. The request is held
-       until taken, and only its ``age`` field may count up meanwhile.
+       until taken. Meanwhile its ``age`` field may count up and its
+       ``orphan`` flag may rise.
    * - ``rel_lck_valid[1:0]``, ``rel_lck_idx[1:0]``
      - in
      - Lock releases: port 0 from the tracker, port 1 from the atomic engine.
@@ -209,6 +247,9 @@ Ports
    * - ``err_lck_far_down``
      - in
      - The far side of this path is in its down state.
+   * - ``err_lck_req_down``
+     - in
+     - The requester side of this path is in its down state.
    * - ``lck_flush_done``
      - out
      - No request is inside the stage.
@@ -229,7 +270,12 @@ inside. The bound checker ``edy_lock_chk`` asserts that:
 * a request parks at most once, and a parked atomic never leaves without an
   entry,
 * the output is held until taken, and ready is low in the first cycle after
-  reset and while the ring is full.
+  reset and while the ring is full,
+* a request leaves marked as an orphan exactly when it entered the crossing
+  queue in or before a cycle with the requester down, or was inside the stage
+  in such a cycle. The checker numbers the requests as they enter the queue
+  and as they are taken, and matches the two, so it needs no copy of the
+  queue.
 
 The testbench in ``dv/unit/lock`` runs at 8, 32 and 64 entries. Its model
 (``lock_model.py``) checks every request that leaves. The request must have
@@ -238,9 +284,13 @@ its ticks give it. It may hold a lock only if it is an atomic, and then only
 on an entry and a line that nobody holds, and never if it arrived expired or
 the far side was down for its whole stay. A live atomic must hold a lock. A
 live request must leave after every older request of its line and after the
-release of every atomic of its line that left before it. A downstream model
-holds each granted entry for a random time and releases it on a random
-port.
+release of every atomic of its line that left before it. The orphan flag of a
+request must be set exactly when the requester was down in a cycle from the
+one in which it entered the crossing queue to the one before it left. A
+downstream model holds each granted entry for a random time and releases it
+on a random port. The testbench enters each request into its crossing queue
+in the cycle it first offers it, or in the two requester-down tests some
+cycles ahead, up to two per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -284,6 +334,13 @@ port.
      - parked requests expire behind a held atomic
    * - ``test_far_down_full_side_queue``
      - far side down with a full side queue, held entries and arriving traffic
+   * - ``test_requester_down_orphans``
+     - requester down for three cycles with requests of one line parked behind
+       a held atomic and more in the crossing queue, then requests of other
+       lines that pass the parked ones
+   * - ``test_random_requester_down``
+     - random traffic through a crossing queue filled ahead of the stage, with
+       short down periods of the requester and of the far side and expiry
    * - ``test_reset_mid_traffic``
      - reset with parked requests and held entries, then a request in the
        first cycle after reset
@@ -304,7 +361,7 @@ Results
    * - Measure
      - Result
    * - unit tests at 8, 32 and 64 entries
-     - 14 of 14 pass in each build
+     - 16 of 16 pass in each build
    * - far side down with 35 requests inside and 20 arriving, last one out
      - 60 cycles after ``err_lck_far_down`` rose
    * - synthesis of ``edy_lock`` alone, 32 entries, slow corner, worst slack with

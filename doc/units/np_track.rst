@@ -181,13 +181,13 @@ the splitter and the engine each keep one timeout log in a register until an eve
 slot of the lanes is free, and the next timeout of that source waits for it.
 
 Requester side down. While ``err_trk_req_down`` is high every allocated tag is
-marked orphaned, and so are the requests that were still in the crossing queue
-when the side went down: we count the queue's enqueues (``oq_trk_inflight_inc``)
-against our own accepts and drop that many answers after the side comes back.
-An orphaned piece still finishes or times out, but nothing is sent to the
-requester. The data of an orphaned engine read still goes to the engine, which sends
-the atomic's write. The count now covers the requests in the lock stage too, which
-leave it toward us or toward the engine.
+marked orphaned, and so is every request in the input buffer and the splitter.
+Requests that were still in the crossing queue or the lock stage when the side
+went down come to us, or to the atomic engine, with ``orphan`` set in their
+``lck_req_t``, which the lock stage keeps exact whatever order they leave in
+(see the lock stage description). An orphaned piece still finishes or times out,
+but nothing is sent to the requester. The data of an orphaned engine read still
+goes to the engine, which sends the atomic's write.
 
 Far side down. While ``err_trk_cpl_down`` is high every outstanding piece ends
 with Completer Abort, the pieces not yet taken by the egress are withdrawn,

@@ -210,10 +210,6 @@ Each line gives the issue and its reason.
   leaves the local posted FIFO, so an error of a TLP that arrived just behind
   the write can be logged first and then cleared by it (stated in the
   interface specification).
-- After a requester's link drops and returns very quickly, the request path
-  marks orphans by counting requests as they leave the lock stage. Because the
-  side queue reorders requests of different lines, the wrong request may be
-  orphaned in that window (see the atomic engine description).
 - cocotbext-pcie's root complex cannot send an AtomicOp to the bridge, so the
   tests send AtomicOps as raw TLPs through the controller model.
 - Two mutant rows (m34, m56) are waived, the most allowed. Each drops the
