@@ -133,7 +133,9 @@ A non-posted queue (``edy_oq_np_queue``) holds 64 entries of ``np_req_t`` and it
 banks, with the same head register. The crossing queue counts completion-timeout ticks
 (``trk_oq_age_tick``) for every entry, saturating at AGE_EXPIRED, and the count leaves in the
 ``age`` field. Entries leave in arrival order, so the head is always the oldest. A request that the
-crossing queue accepts raises ``oq_trk_inflight_inc`` for its window one cycle after its end.
+crossing queue accepts raises ``oq_trk_inflight_inc`` for its window one cycle after its end. In
+the same cycle ``oq_trk_np_enq`` flags it, lookup hits included, and the lock stage counts these
+flags to find the requests of a link that went down.
 
 Local-order stamps
 ------------------
