@@ -366,11 +366,14 @@ Results
      - 60 cycles after ``err_lck_far_down`` rose
    * - synthesis of ``edy_lock`` alone, 32 entries, slow corner, worst slack with
        ideal clocks before repair
-     - +146 ps (71,500 cells, 21,300 flops), +18 ps by the layout estimate
+     - +57 ps (71,100 cells, 21,300 flops), +6 ps by the layout estimate
    * - the same with 64 entries
-     - +92 ps (82,200 cells, 23,300 flops), +8 ps by the layout estimate
+     - -222 ps (82,100 cells, 23,300 flops), +42 ps by the layout estimate
 
-Runs of nearly the same logic differ by up to 200 ps before repair, mostly
-through the high fan-out of a few flops. The closest paths by the layout
-estimate run from the exit stage and the decision stage into the flag of a
-parked atomic that waits for an entry.
+Runs of nearly the same logic differ by up to 300 ps before repair, mostly
+through the high fan-out of a few flops. The stage without the orphan flags
+gave +92 ps and +8 ps at 64 entries in the same flow, and its worst path ran
+into the flag of a parked atomic that waits for an entry. With the flags the
+worst paths at 64 entries run from the decision stage's ring pointer through
+the grant into the lock pick and spare registers, logic that the flags do not
+touch.
