@@ -841,9 +841,9 @@ drop is logged once as link down, and a TLP that it cut is logged as link
 down a second time. Neither logs a header, so ``ERR_HDR_LOG`` reads zero when
 one of them is the first error.
 
-The requests of the old link are exactly the non-posted requests whose TLP
-ended before ``link_up`` fell. None of them is ever answered, whatever order
-they leave the bridge's queues in. Requests that the host sends after its
+Among the non-posted requests through a window, those of the old link are
+exactly the ones whose TLP ended before ``link_up`` fell. None of them is ever
+answered, whatever order they leave the bridge's queues in. Requests that the host sends after its
 side has left the down state are answered as usual, even when they pass
 parked requests of the old link or reuse their tags. For example, host A's
 FetchAdd F1 holds a line at host B, and a FetchAdd F2 and a read R1 of that
