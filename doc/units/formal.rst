@@ -135,13 +135,13 @@ Results
      - abc bmc3
      - 14 cycles
      - pass
-     - 325 s
+     - 303 s
    * - ``lock_cover``, side-queue exits, a new request past an orphan, and drain reached
      - as above
      - smtbmc yices
      - 16 cycles
      - all four covers reached
-     - 60 s
+     - 46 s
    * - ``tx_sched``, posted waits at most 9 beats
      - ``edy_tx_sched`` and ``edy_tx_split``, all five sources
      - abc pdr
