@@ -117,6 +117,12 @@ Top-level tests
    * - Link A bounces for four cycles with same-line atomics and a read parked behind a held emulated FetchAdd and reads of other lines past them; new requests at once: old ones never answered, new ones answered once, the parked line executes in arrival order
      - ``test_requester_link_bounce_parked``
      - ``top.link.event``
+   * - Requester's link back within three cycles with same-line requests parked, then requests of other lines on the old tags
+     - ``test_quick_bounce_parked_orphans``
+     -
+   * - Requester's link down for one, two and eight cycles just after a read has entered
+     - ``test_bounce_behind_accepted_read``
+     -
    * - Link down in mid-write at the source, the far TX nullifies (DR6)
      - ``test_dr6_link_down_mid_write``
      - ``plan.link.mid_tlp``
