@@ -22,8 +22,8 @@ partial reset: the controllers are reset or not reset together with it.
 Reset clears every queue, table, counter and register to the reset values
 below, disables every window and holds ``edy_ctlX_rx_init_done`` low. While
 ``rst_n`` is low, and until ``init_done`` rises, the bridge accepts nothing:
-the controller must send no RX beat, and ``edy_ctlX_tx_valid`` and
-``edy_ctlX_msix_valid`` stay low. ``init_done`` rises a few cycles after the
+the controller must send no RX beat, ``edy_ctlX_tx_valid`` and
+``edy_ctlX_msix_valid`` stay low, and the credit-return outputs stay at zero. ``init_done`` rises a few cycles after the
 release of reset and stays high until the next reset. An RX beat in the first
 cycle in which ``init_done`` is high is accepted normally.
 
@@ -268,8 +268,11 @@ bridge, so the controller must return them.
 
 While ``ctlX_edy_cfg_link_up`` is low the controller must keep
 ``ctlX_edy_tx_ready`` high and discard what it receives. The bridge starts no
-new TLP toward a side whose link is down and ends an open one at once with
-``nullify``.
+new TLP toward a side whose link is down and ends an open one with
+``nullify``. Because ``link_up`` passes through registers first, this holds
+from the third cycle after ``link_up`` falls. In the three cycles before, a TLP
+may still start, or an open one end without ``nullify``, and the controller
+discards both.
 
 MSI-X
 -----
@@ -637,7 +640,11 @@ node in one of two ways, chosen when it leaves the lock stage:
   byte enabled). A CAS whose compare fails sends no write. The old value is
   returned to the requester only after the write has left toward the far
   host, so the requester never sees a value that the far node does not yet
-  hold.
+  hold. The write is ordered after every posted write that was numbered
+  before the atomic's read left. Later posted writes of the same host are not
+  ordered against it, because a posted request may pass an earlier
+  non-posted one, and the write can be numbered any time after the read data
+  arrives, depending on the load of the far egress.
 
 A posted write from a host to a line that is locked is never held. It may
 land between the read and the write of an emulated atomic and then be
@@ -705,8 +712,8 @@ Errors of atomics through a window
      - Completer Abort
      - sent
      - completion timeout, on the far side
-   * - far side down before the completion of an emulated atomic has been sent
-     - Completer Abort
+   * - far side down before the completion of an atomic has been sent toward the requester
+     - Completer Abort, or the completion if it was already under way
      - none, dropped by the flush, or already sent
      - peer down or link down
    * - far side down with a native atomic or a read outstanding or parked
@@ -835,8 +842,18 @@ bridge contains it:
   far host);
 * traffic between the live side and the bridge's own BARs goes on.
 
+The down state is seen a few cycles after ``link_up`` changes, because the
+input passes through registers, so a request received within four cycles of a
+change of the far side's ``link_up`` may be handled as if it had been received
+on either side of the change. A read or atomic whose completion has not been
+sent toward its requester when the far side's link drops ends either with its
+data or with Completer Abort, never with both.
+
 The side leaves its down state when the flush is complete and ``link_up``
-is high again. The drop is logged once as link down, and a TLP that it cut
+is high again. A request that a host sends after its link returns but before
+its side has left the down state may get no completion. The flush takes at
+most the 400 cycles above, and hosts enumerate the link again after it
+returns, which takes far longer. The drop is logged once as link down, and a TLP that it cut
 is logged as link down a second time. Neither logs a header, so
 ``ERR_HDR_LOG`` reads zero when one of them is the first error.
 
