@@ -207,7 +207,8 @@ class ControllerSide(uvm_component):
         self.tx_inf = {"ph": False, "pd": False, "nph": False, "npd": False, "cplh": True, "cpld": True}
         self.tx_release_delay = 4
         self.tx_starve = {FC_P: False, FC_NP: False, FC_CPL: False}
-        self.link_down_sop_slack = 2
+        # link_up reaches the bridge through registers, so TX may go on normally this long after a drop
+        self.link_down_sop_slack = 3
         self.cfg = SideConfig()
         self.link_target = self.cfg.link_up
 
