@@ -14,10 +14,6 @@ CYCLES_PER_US = 533
 CONTAINMENT_CYCLES = 400
 QUARANTINE_CYCLES = 1 << 27
 
-# An atomic's write is numbered a few cycles after its read data arrives, and a host write a few
-# cycles after it was received, so we only order the two when they are further apart than this.
-NUMBERING_SLACK = 32
-
 
 class Mode(enum.Enum):
     NATIVE = "native"
@@ -144,7 +140,6 @@ class AtomicRequest:
     old: bytes | None = None
     poisoned: bool = False
     write: Tlp | None = None
-    write_numbered: int | None = None
     write_sent: bool = False
     write_dropped: bool = False
     finished: bool = False
@@ -154,6 +149,8 @@ class AtomicRequest:
     deadline: int | None = None
     quiet_until: int | None = None
     orphan: bool = False
+    optional: bool = False
+    peer_down_ok: bool = False
     either: bool = False
     done: bool = False
     late_reported: bool = False
@@ -249,19 +246,20 @@ class AtomicModel:
         first, last = line_of(begin), line_of(end - 1)
         return [request for request in self.requests[side]
                 if request.serial < serial and first <= request.line <= last and not request.settled
-                and (request.issued or not request.orphan)]
+                and (request.issued or not (request.orphan or request.peer_down_ok))]
 
     # Received requests
-    def accept(self, side: int, tlp: Tlp, verdict):
+    def accept(self, side: int, tlp: Tlp, verdict, optional: bool = False, peer_down_ok: bool = False):
         far = 1 - side
         size = atomic_operand_bytes(tlp)
         fabric = self.fabric_only(side, tlp, verdict.window)
         request = AtomicRequest(side=side, tlp=tlp, window=verdict.window, fabric_only=fabric,
                                 out_addr=verdict.out_addr, size=size, modes=set(), accept_cycle=self.now,
-                                serial=self._next_serial(), stamp=self.model.posted_enq[far])
+                                serial=self._next_serial(), stamp=self.model.posted_enq[far], optional=optional,
+                                peer_down_ok=peer_down_ok)
         request.modes.add(self.mode_now(request))
         old = self.find(side, request.key)
-        if old is not None and not old.orphan:
+        if old is not None and not (old.orphan or old.optional):
             self.fail(f"host {self._name(side)} reused tag {tlp.tag} while its atomic is outstanding")
         self.requests[side].append(request)
         self.model.seen[("atomic", request.tlp.kind.name, next(iter(request.modes)).value)] += 1
@@ -320,7 +318,7 @@ class AtomicModel:
         """An AtomicOp sent on `side`, which must be the native form of an atomic of the other host."""
         requester = 1 - side
         for request in self.requests[requester]:
-            if request.issued or Mode.NATIVE not in request.modes | {self.mode_now(request)}:
+            if request.issued or request.terminal_cause == "peer down" or Mode.NATIVE not in request.modes | {self.mode_now(request)}:
                 continue
             expected = self.native_tlp(request, side)
             problem = _differs(expected, tlp, ("fmt", "typ", "tc", "attr", "td", "ep", "length", "req_id", "first_be",
@@ -351,7 +349,7 @@ class AtomicModel:
         requester = 1 - side
         chosen = None
         for request in self.requests[requester]:
-            if request.issued or Mode.EMULATED not in request.modes | {self.mode_now(request)}:
+            if request.issued or request.terminal_cause == "peer down" or Mode.EMULATED not in request.modes | {self.mode_now(request)}:
                 continue
             if _differs(self.read_tlp(request, side), tlp, ("fmt", "typ", "tc", "attr", "ep", "td", "length",
                                                               "req_id", "first_be", "last_be", "addr")) is None:
@@ -398,28 +396,23 @@ class AtomicModel:
             if bytes(tlp.data) != bytes(request.write.data):
                 self.fail(f"TX {self._name(side)}: write of {request} carries {bytes(tlp.data).hex()}, expected "
                           f"{bytes(request.write.data).hex()}")
-            before = sum(1 for when in model.posted_enq_cycles[side]
-                         if when < request.write_numbered - NUMBERING_SLACK)
-            if model.posted_sent[side] < before:
-                self.fail(f"TX {self._name(side)}: write of {request} passed a posted write received before its "
-                          f"read data (sent {model.posted_sent[side]}, {before} due)")
+            # We cannot see when a host write is numbered, only that those received before the atomic
+            # were numbered before its read left. Later host writes may go either side of this one.
+            if model.posted_sent[side] < request.stamp:
+                self.fail(f"TX {self._name(side)}: write of {request} passed a posted write received before the "
+                          f"atomic (sent {model.posted_sent[side]}, stamp {request.stamp})")
             request.write_sent = True
             self._far_write(side, request.out_addr, bytes(request.write.data), True)
             request.version = self.memory[side].version(request.out_addr)
             model.seen[("tx", "atomic write")] += 1
             return True
 
-        queue = model.posted[side]
-        if not queue:
+        head = model.posted_head(side, tlp)
+        if head is None:
             return False
-        head = queue[0]
         expected = head.pieces[head.next_piece]
         if _differs(expected, tlp, ("length", "first_be", "last_be", "addr")) is not None:
             return False
-        for request in self.requests[requester]:
-            if (request.write is not None and not request.write_sent and not request.write_dropped
-                    and request.write_numbered < head.rx_cycle - NUMBERING_SLACK):
-                self.fail(f"TX {self._name(side)}: posted write {tlp} passed the write of {request}")
         for address, data in enabled_runs(tlp):
             self._far_write(side, address, data, not tlp.ep)
         return False
@@ -484,7 +477,6 @@ class AtomicModel:
             if written:
                 tlp = request.tlp
                 request.write = mem_write(request.out_addr, new, model.cfg[side].bdf, 0, tc=tlp.tc, attr=tlp.attr)
-                request.write_numbered = self.now
         request.finished = True
         return True
 
@@ -571,6 +563,9 @@ class AtomicModel:
                 timeout = model.regs[side].timeout_us * CYCLES_PER_US
                 if cpl.status == CPL_CA and self.now - request.accept_cycle >= timeout - 16:
                     self.time_out(request)
+                elif cpl.status == CPL_CA and request.peer_down_ok and not request.issued:
+                    request.terminal, request.terminal_cause = CPL_CA, "peer down"
+                    request.finished = True
                 else:
                     self.fail(f"{name}: error status with no cause ({self.now - request.accept_cycle} cycles after "
                               f"acceptance, timeout {timeout} cycles)")
@@ -590,7 +585,7 @@ class AtomicModel:
         if request.old is None:
             self.fail(f"{name}: successful before the old value reached the bridge")
             return True
-        if request.write is not None and not request.write_sent:
+        if request.write is not None and not request.write_sent and not request.write_dropped:
             self.fail(f"{name}: old value returned before the write left toward the far host")
         expected = Tlp(fmt=FMT_3DW_DATA, typ=cpl.typ, tc=request.tlp.tc, attr=request.tlp.attr,
                        ep=int(request.poisoned), length=request.size // 4, req_id=request.tlp.req_id,
@@ -632,9 +627,8 @@ class AtomicModel:
                 request.finished = True
             if request.done:
                 continue
-            # the value is on its way to the requester, and the drop may still turn it into an abort
-            request.either = (request.write is not None and request.write_sent
-                              or request.mode == Mode.NATIVE and request.old is not None)
+            # its completion has not been sent, so it ends with the value or with Completer Abort
+            request.either = request.old is not None and request.terminal is None
             if request.write is not None and not request.write_sent:
                 request.write_dropped = True
             request.finished = True
@@ -655,7 +649,7 @@ class AtomicModel:
                               f"cycles of the link drop")
                     request.late_reported = True
                 elif cycle - request.accept_cycle > bound:
-                    if request.orphan:
+                    if request.orphan or request.optional:
                         # an orphan times out unseen
                         self.time_out(request)
                         request.done = True
@@ -673,7 +667,7 @@ class AtomicModel:
             name = self._name(side)
             far = 1 - side
             for request in self.requests[side]:
-                if request.orphan:
+                if request.orphan or request.optional:
                     continue
                 if not request.issued and request.terminal is None:
                     left.append(f"TX {self._name(far)}: {request} of host {name} never sent")

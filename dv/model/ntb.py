@@ -24,8 +24,8 @@ from .tlp import (ATOMIC_KINDS, CPL_CA, CPL_CRS, CPL_SC, CPL_UR, FMT_3DW_DATA, F
 
 CYCLES_PER_US = 533
 CONTAINMENT_CYCLES = 400
-# a completion that ended this close before a link drop may still be turned into an abort
-LINK_RACE_CYCLES = 16
+# link_up reaches the bridge through registers, so a request this close to a change may see either state
+LINK_SYNC_CYCLES = 4
 READ_PIECE_MAX = 512
 READ_SPLIT_ALIGN = 128
 BAR_REGS = 0
@@ -99,6 +99,7 @@ class Verdict:
     window: int | None = None
     out_addr: int | None = None
     reason: str = ""
+    peer_down_ok: bool = False
 
 
 @dataclasses.dataclass
@@ -109,6 +110,7 @@ class PostedExpect:
     rx_cycle: int
     bad_ok: bool = False
     next_piece: int = 0
+    optional: bool = False
 
 
 @dataclasses.dataclass
@@ -133,6 +135,8 @@ class ReadRequest:
     terminal_stamp: int | None = None
     deadline: int | None = None
     orphan: bool = False
+    optional: bool = False
+    peer_down_ok: bool = False
     may_abort: bool = False
     done: bool = False
     late_reported: bool = False
@@ -154,7 +158,6 @@ class NpPiece:
     next_addr: int = 0
     issued_cycle: int | None = None
     closed: bool = False
-    closed_cycle: int | None = None
 
 
 @dataclasses.dataclass
@@ -164,6 +167,8 @@ class LocalCpl:
     care_mask: list | None = None
     serial: int | None = None
     reg_offset: int | None = None
+    optional: bool = False
+    statuses: tuple = ()
 
 
 class NtbModel:
@@ -189,6 +194,8 @@ class NtbModel:
         self.regs = [SideRegs(self.params), SideRegs(self.params)]
         self.down = [False, False]
         self.down_cycle = [None, None]
+        self.link_change = [None, None]
+        self.settle = [None, None]
         self.credits = [{"ph": 0, "pd": 0, "nph": 0, "npd": 0} for _ in range(2)]
         self.rx_serial = [0, 0]
         self.posted = [collections.deque(), collections.deque()]
@@ -198,7 +205,6 @@ class NtbModel:
         self.nullify_budget = [0, 0]
         self.np_pending = [[], []]
         self.tags_out = [{}, {}]
-        self.recently_closed = [[], []]
         self.requests = [{}, {}]
         self.finished = []
         self.local_cpl = [collections.defaultdict(collections.deque), collections.defaultdict(collections.deque)]
@@ -252,6 +258,8 @@ class NtbModel:
         far = self.far(side)
         self.down[side] = True
         self.down_cycle[side] = self.now
+        self.link_change[side] = self.now
+        self.settle[side] = None
         self.doorbells.link_down(side, self.now)
         self.sync.drop_side(side)
         self._log_error(side, Err.LINK_DOWN, None)
@@ -269,10 +277,10 @@ class NtbModel:
             if not piece.closed:
                 self._terminate(piece.req, CPL_CA, "link down", deadline=self.now + CONTAINMENT_CYCLES)
         self.tags_out[side].clear()
-        for piece in self.recently_closed[side]:
-            if self.now - piece.closed_cycle <= LINK_RACE_CYCLES:
-                piece.req.may_abort = True
-        self.recently_closed[side].clear()
+        # a read whose data has all arrived but not all left toward its requester ends either way
+        for req in self.requests[far].values():
+            if not req.done and req.terminal is None:
+                req.may_abort = True
         self.atomics.link_down(side)
 
         # completions toward the dead side are dropped and its own requests orphaned
@@ -289,11 +297,31 @@ class NtbModel:
 
     def _link_up(self, side: int):
         self.down[side] = False
+        self.link_change[side] = self.now
+        # the down state ends when link_up is seen high and the flush is done, which may be later
+        start = self.down_cycle[side] if self.down_cycle[side] is not None else self.now
+        self.settle[side] = max(self.now + LINK_SYNC_CYCLES, start + CONTAINMENT_CYCLES)
         self.doorbells.link_up(side, self.now)
 
     def far_ok(self, side: int) -> bool:
         far = self.far(side)
         return self.cfg[far].link_up and self.cfg[far].bme and not self.down[far]
+
+    def may_be_down(self, side: int) -> bool:
+        """Whether the side may still be in its down state although its link is up again."""
+        return self.cfg[side].link_up and self.settle[side] is not None and self.now <= self.settle[side]
+
+    def near_link_change(self, side: int) -> bool:
+        change = self.link_change[side]
+        return change is not None and self.now - change <= LINK_SYNC_CYCLES
+
+    def _maybe_error(self, side: int, typ: Err):
+        """An error the bridge may or may not log."""
+        self.err_unsure[side].add(typ)
+        log = self.regs[side].err
+        if not log.first_valid:
+            self.first_unsure[side] = True
+        self._error_vector(side, typ, log.status & ~log.mask, False)
 
     # Errors
     def _log_error(self, side: int, typ: Err, tlp: Tlp | None, header_sure: bool = True):
@@ -394,8 +422,11 @@ class NtbModel:
         if not self.far_ok(side):
             return reject(Err.PEER_DOWN, CPL_CA, reason="far side down")
         if tlp.ep and not posted:
+            if self.may_be_down(self.far(side)):
+                verdict.peer_down_ok = True
             return reject(Err.POISONED, reason="poisoned non-posted")
         verdict.dest = Dest.CROSS
+        verdict.peer_down_ok = self.may_be_down(self.far(side))
         verdict.window = window
         verdict.out_addr = out_addr
         if tlp.ep:
@@ -448,16 +479,25 @@ class NtbModel:
         self._count_credits(side, tlp)
         verdict = self.classify(side, tlp, bar, err, truncated)
         self.seen[("rx", tlp.kind.name, verdict.dest.name)] += 1
-        if verdict.error is not None:
+        # a request of a host whose side may still be in its down state may get no completion
+        optional = self.may_be_down(side)
+        if verdict.peer_down_ok:
+            # the far side may still be in its down state, so the request may also be refused as peer down
+            self._maybe_error(side, Err.PEER_DOWN)
+            if verdict.error is not None:
+                self._maybe_error(side, verdict.error)
+        elif verdict.error is not None:
             # a TLP cut by a link drop logs no header, like the drop itself
             self._log_error(side, verdict.error, None if truncated else tlp)
         if verdict.dest in (Dest.DROP, Dest.REJECT) and tlp.fc_class == FcClass.P:
             # a cut-through copy of a write that proves bad may leave nullified
             self.nullify_budget[self.far(side)] += 1
         if verdict.dest == Dest.REJECT or (verdict.dest == Dest.SYNC and verdict.status is not None):
-            self._expect_local(side, self._error_completion(side, tlp, verdict.status), None)
+            statuses = (verdict.status, CPL_CA) if verdict.peer_down_ok else ()
+            self._expect_local(side, self._error_completion(side, tlp, verdict.status), None, optional=optional,
+                               statuses=statuses)
         elif verdict.dest == Dest.REG:
-            self._register_access(side, tlp)
+            self._register_access(side, tlp, optional)
         elif verdict.dest == Dest.SYNC:
             stamp = sum(1 for when in self.posted_enq_cycles[side] if when < self.now)
             self.sync.request(side, tlp, self.rx_serial[side], self.now, stamp)
@@ -467,9 +507,9 @@ class NtbModel:
             if tlp.kind == Kind.MWR:
                 self._enqueue_posted(side, tlp, verdict)
             elif tlp.kind in ATOMIC_KINDS:
-                self.atomics.accept(side, tlp, verdict)
+                self.atomics.accept(side, tlp, verdict, optional=optional, peer_down_ok=verdict.peer_down_ok)
             else:
-                self._enqueue_read(side, tlp, verdict)
+                self._enqueue_read(side, tlp, verdict, optional)
                 self.atomics.read_accepted(side, tlp, verdict)
         elif verdict.dest == Dest.CPL:
             self._rx_completion(side, tlp)
@@ -483,10 +523,12 @@ class NtbModel:
         return Tlp(fmt=FMT_3DW_NODATA, typ=TYPE_CPL, tc=tlp.tc, attr=tlp.attr, req_id=tlp.req_id, tag=tlp.tag,
                    cpl_id=self.cfg[side].bdf, status=status, byte_count=byte_count & 0xFFF, addr=lower)
 
-    def _expect_local(self, side: int, cpl: Tlp, stamp: int | None, care_mask=None):
+    def _expect_local(self, side: int, cpl: Tlp, stamp: int | None, care_mask=None, optional: bool = False,
+                      statuses: tuple = ()):
         if self.down[side]:
             return
-        self.local_cpl[side][(cpl.req_id, cpl.tag)].append(LocalCpl(cpl, stamp, care_mask))
+        self.local_cpl[side][(cpl.req_id, cpl.tag)].append(LocalCpl(cpl, stamp, care_mask, optional=optional,
+                                                                    statuses=statuses))
 
     # Registers
     def status_bits(self, side: int) -> int:
@@ -518,8 +560,15 @@ class NtbModel:
         rel = offset - REG_WIN_BASE
         if 0 <= rel < REG_WIN_STRIDE * self.params.n_win and rel % REG_WIN_STRIDE == WIN_OFS_INFLIGHT:
             return 0xFFFF_FFFF if self.inflight(side, rel // REG_WIN_STRIDE) == 0 else 0
-        if offset == REG_STATUS and (self.down[0] or self.down[1]):
-            return 0x3
+        if offset == REG_STATUS:
+            care = 0xF
+            for index, other in enumerate((side, self.far(side))):
+                link_bit, down_bit = 1 << index, 1 << (index + 2)
+                if self.near_link_change(other):
+                    care &= ~(link_bit | down_bit)
+                if self.down[other] or self.may_be_down(other):
+                    care &= ~down_bit
+            return care
         if offset == REG_DB_STATUS:
             return self.doorbells.status_care(side, self.now)
         if REG_SPAD_IN <= offset < REG_SPAD_IN + 4 * N_SPAD:
@@ -561,7 +610,7 @@ class NtbModel:
                 sure = not log.status & ~log.mask & unsure and not self.down[side]
                 bells.error(side, self.now, sure, f"unmask of error status 0x{log.status:x}")
 
-    def _register_access(self, side: int, tlp: Tlp):
+    def _register_access(self, side: int, tlp: Tlp, optional: bool = False):
         offset = tlp.addr & 0xFFFC
         if tlp.kind == Kind.MWR:
             for index in range(tlp.len_dw):
@@ -576,7 +625,7 @@ class NtbModel:
                   req_id=tlp.req_id, tag=tlp.tag, cpl_id=self.cfg[side].bdf, status=CPL_SC,
                   byte_count=4 * tlp.len_dw, addr=tlp.addr & 0x7F, data=data)
         stamp = sum(1 for when in self.posted_enq_cycles[side] if when < self.now)
-        self._expect_local(side, cpl, stamp, masks)
+        self._expect_local(side, cpl, stamp, masks, optional=optional)
         queue = self.local_cpl[side].get((cpl.req_id, cpl.tag))
         if queue:
             queue[-1].serial = self.rx_serial[side]
@@ -603,16 +652,31 @@ class NtbModel:
     def _enqueue_posted(self, side: int, tlp: Tlp, verdict: Verdict):
         far = self.far(side)
         pieces = split_write(tlp, verdict.out_addr, self.cfg[far].mps, self.cfg[far].bdf)
-        self.posted[far].append(PostedExpect(side, self.rx_serial[side], pieces, self.now))
-        self.posted_enq[far] += 1
-        self.posted_enq_cycles[far].append(self.now)
+        self.posted[far].append(PostedExpect(side, self.rx_serial[side], pieces, self.now,
+                                             optional=verdict.peer_down_ok))
+        # a write that may have been refused is not counted, so nothing waits for it
+        if not verdict.peer_down_ok:
+            self.posted_enq[far] += 1
+            self.posted_enq_cycles[far].append(self.now)
+
+    def posted_head(self, side: int, tlp: Tlp) -> PostedExpect | None:
+        """The host write that a posted TLP sent on `side` must be. Writes at the head that may
+        have been refused as peer down are dropped from the queue when a later one leaves."""
+        queue = self.posted[side]
+        while queue:
+            head = queue[0]
+            if not head.optional or head.next_piece or compare_write(head.pieces[0], tlp) is None:
+                return head
+            queue.popleft()
+        return None
 
     # Reads through a window
-    def _enqueue_read(self, side: int, tlp: Tlp, verdict: Verdict):
+    def _enqueue_read(self, side: int, tlp: Tlp, verdict: Verdict, optional: bool = False):
         far = self.far(side)
         total = tlp.read_bytes
         req = ReadRequest(side=side, tlp=tlp, window=verdict.window, total=total, start=tlp.byte_addr,
-                          accept_cycle=self.now, zero_length=tlp.len_dw == 1 and tlp.first_be == 0)
+                          accept_cycle=self.now, zero_length=tlp.len_dw == 1 and tlp.first_be == 0,
+                          optional=optional, peer_down_ok=verdict.peer_down_ok)
         req.data = bytearray(total)
         req.got = bytearray(total)
         req.poison = bytearray(total)
@@ -621,7 +685,7 @@ class NtbModel:
         key = req.key
         old = self.requests[side].get(key)
         if old is not None:
-            if not old.done and not old.orphan:
+            if not old.done and not old.orphan and not old.optional:
                 self.fail(f"host {SIDE_NAMES[side]} reused tag {tlp.tag} while its read is outstanding")
             self.finished.append(old)
         self.requests[side][key] = req
@@ -700,8 +764,6 @@ class NtbModel:
         piece.next_addr += count
         if piece.remaining == 0:
             piece.closed = True
-            piece.closed_cycle = self.now
-            self.recently_closed[side].append(piece)
             del self.tags_out[side][cpl.tag]
 
     @staticmethod
@@ -759,10 +821,10 @@ class NtbModel:
         if self.atomics.tx_write(side, tlp):
             return
         queue = self.posted[side]
-        if not queue:
+        head = self.posted_head(side, tlp)
+        if head is None:
             self.fail(f"TX {SIDE_NAMES[side]}: posted write with none expected: {tlp}")
             return
-        head = queue[0]
         expected = head.pieces[head.next_piece]
         problem = compare_write(expected, tlp)
         if problem:
@@ -772,7 +834,8 @@ class NtbModel:
         head.next_piece += 1
         if head.next_piece == len(head.pieces):
             queue.popleft()
-            self.posted_sent[side] += 1
+            if not head.optional:
+                self.posted_sent[side] += 1
         self.seen[("tx", "MWR")] += 1
 
     def _tx_read(self, side: int, tlp: Tlp):
@@ -830,7 +893,8 @@ class NtbModel:
         if expected.serial is not None:
             self.doorbells.performed(side, expected.serial, self.now)
             self.doorbells.unwatch_reads(expected.care_mask)
-        problem = compare_completion(expected.tlp, cpl, expected.care_mask)
+        want = expected.tlp.copy(status=cpl.status) if cpl.status in expected.statuses else expected.tlp
+        problem = compare_completion(want, cpl, expected.care_mask)
         if problem:
             self.fail(f"TX {SIDE_NAMES[side]}: completion {cpl} against expected {expected.tlp}: {problem}")
         if expected.stamp is not None and self.posted_sent[side] < expected.stamp:
@@ -854,6 +918,11 @@ class NtbModel:
                     self._log_error(self.far(side), Err.CPL_TIMEOUT, None)
                 elif cpl.status == CPL_CA and req.may_abort:
                     self._terminate(req, CPL_CA, "link down")
+                elif cpl.status == CPL_CA and req.peer_down_ok and all(piece.issued_cycle is None
+                                                                       for piece in req.pieces):
+                    self._terminate(req, CPL_CA, "peer down")
+                    far = self.far(side)
+                    self.np_pending[far] = [piece for piece in self.np_pending[far] if piece.req is not req]
                 else:
                     self.fail(f"{name}: error status with no cause ({self.now - req.accept_cycle} cycles after "
                               f"the read was received, timeout {timeout} cycles)")
@@ -932,8 +1001,6 @@ class NtbModel:
         """Check the time bounds: containment after a link drop and the completion timeout."""
         self.now = cycle
         for side in range(2):
-            self.recently_closed[side] = [piece for piece in self.recently_closed[side]
-                                          if cycle - piece.closed_cycle <= LINK_RACE_CYCLES]
             timeout = self.regs[side].timeout_us * CYCLES_PER_US
             bound = timeout * 9 // 8 + 64
             for req in self.requests[side].values():
@@ -943,7 +1010,7 @@ class NtbModel:
                     self.fail(f"read {req.tlp} of host {SIDE_NAMES[side]} not aborted within "
                               f"{CONTAINMENT_CYCLES} cycles of the link drop")
                     req.late_reported = True
-                elif not req.orphan and cycle - req.accept_cycle > bound:
+                elif not (req.orphan or req.optional) and cycle - req.accept_cycle > bound:
                     self.fail(f"read {req.tlp} of host {SIDE_NAMES[side]} outstanding past its timeout")
                     req.late_reported = True
         self.atomics.tick(cycle)
@@ -955,18 +1022,20 @@ class NtbModel:
         for side in range(2):
             name = SIDE_NAMES[side]
             for head in self.posted[side]:
-                left.append(f"TX {name}: posted write {head.pieces[head.next_piece]} not sent")
+                if not head.optional or head.next_piece:
+                    left.append(f"TX {name}: posted write {head.pieces[head.next_piece]} not sent")
             for piece in self.np_pending[side]:
                 # an orphaned request may still be sent or may time out unseen
-                if not piece.req.done and piece.req.terminal is None and not piece.req.orphan:
+                if not piece.req.done and piece.req.terminal is None and not (piece.req.orphan or piece.req.optional):
                     left.append(f"TX {name}: read {piece.tlp} not sent")
             for req in self.requests[side].values():
-                if not req.done and not req.orphan:
+                if not req.done and not req.orphan and not req.optional:
                     left.append(f"TX {name}: completion of {req.tlp} not finished "
                                 f"({req.delivered}/{req.total} bytes)")
             for key, queue in self.local_cpl[side].items():
                 for item in queue:
-                    left.append(f"TX {name}: completion {item.tlp} not sent")
+                    if not item.optional:
+                        left.append(f"TX {name}: completion {item.tlp} not sent")
         return left + self.sync.left() + self.atomics.pending()
 
     def finish(self, cycle: int | None = None) -> list[str]:

@@ -294,13 +294,37 @@ def test_early_abort_is_caught():
     assert any("no cause" in text for text in model.errors)
 
 
-def test_m6_far_link_down_before_write():
+@pytest.mark.parametrize("status", [CPL_SC, CPL_CA])
+def test_m6_far_link_down_before_write(status):
     model = make_model()
     request = fetchadd(0x40, 1, 1)
     model.rx(0, request, BAR_WINDOWS, cycle=1)
     read = far_read(0x40, 7)
     model.tx(1, read, cycle=10)
     model.rx(1, completion(read, HOST_B, data=old_at(0x40)), cycle=20)
+    model.link_down(1, cycle=30)
+    model.tx(0, atomic_cpl(request, old_at(0x40) if status == CPL_SC else None, status=status), cycle=40)
+    assert model.finish(50) == []
+
+
+def test_far_link_down_value_and_abort_is_caught():
+    model = make_model()
+    request = fetchadd(0x40, 1, 1)
+    model.rx(0, request, BAR_WINDOWS, cycle=1)
+    read = far_read(0x40, 7)
+    model.tx(1, read, cycle=10)
+    model.rx(1, completion(read, HOST_B, data=old_at(0x40)), cycle=20)
+    model.link_down(1, cycle=30)
+    model.tx(0, atomic_cpl(request, old_at(0x40)), cycle=40)
+    model.tx(0, atomic_cpl(request, None, status=CPL_CA), cycle=45)
+    assert model.errors
+
+
+def test_far_link_down_before_read_data_aborts():
+    model = make_model()
+    request = fetchadd(0x40, 1, 1)
+    model.rx(0, request, BAR_WINDOWS, cycle=1)
+    model.tx(1, far_read(0x40, 7), cycle=10)
     model.link_down(1, cycle=30)
     model.tx(0, atomic_cpl(request, old_at(0x40)), cycle=40)
     assert any("expected status" in text for text in model.errors)
@@ -336,7 +360,9 @@ def test_requester_link_down_orphans():
     assert any("orphaned" in text for text in model.errors)
 
 
-def test_atomic_write_ordered_with_host_writes():
+@pytest.mark.parametrize("received", [5, 15, 200])
+def test_atomic_write_free_against_later_host_writes(received):
+    """Host writes received after the atomic may leave on either side of its write."""
     model = make_model()
     request = fetchadd(0x40, 1, 1)
     model.rx(0, request, BAR_WINDOWS, cycle=1)
@@ -344,9 +370,25 @@ def test_atomic_write_ordered_with_host_writes():
     model.tx(1, read, cycle=10)
     model.rx(1, completion(read, HOST_B, data=old_at(0x40)), cycle=20)
     flag = mem_write(WINDOW + 0x800, value(1, 4), HOST_A)
-    model.rx(0, flag, BAR_WINDOWS, cycle=200)
-    model.tx(1, mem_write(TARGET + 0x800, value(1, 4), BRIDGE_B), cycle=210)
-    assert any("passed the write of" in text for text in model.errors)
+    model.rx(0, flag, BAR_WINDOWS, cycle=received)
+    model.tx(1, mem_write(TARGET + 0x800, value(1, 4), BRIDGE_B), cycle=received + 10)
+    new, _ = operate(Kind.FETCHADD, old_at(0x40), value(1))
+    model.tx(1, mem_write(TARGET + 0x40, new, BRIDGE_B), cycle=received + 20)
+    model.tx(0, atomic_cpl(request, old_at(0x40)), cycle=received + 30)
+    assert model.finish(received + 40) == []
+
+
+def test_atomic_write_passing_an_earlier_host_write_is_caught():
+    model = make_model()
+    model.rx(0, mem_write(WINDOW + 0x800, value(1, 4), HOST_A), BAR_WINDOWS, cycle=0)
+    request = fetchadd(0x40, 1, 1)
+    model.rx(0, request, BAR_WINDOWS, cycle=1)
+    read = far_read(0x40, 7)
+    model.tx(1, read, cycle=10)
+    model.rx(1, completion(read, HOST_B, data=old_at(0x40)), cycle=20)
+    new, _ = operate(Kind.FETCHADD, old_at(0x40), value(1))
+    model.tx(1, mem_write(TARGET + 0x40, new, BRIDGE_B), cycle=30)
+    assert any("write of" in text and "received before the atomic" in text for text in model.errors)
 
 
 def test_read_is_ordered_by_its_first_line_only():
@@ -636,3 +678,32 @@ def test_far_link_down_after_engine_write(status):
     model.link_down(1, cycle=35)
     model.tx(0, atomic_cpl(request, old if status == CPL_SC else None, status=status), cycle=40)
     assert model.errors == []
+
+
+@pytest.mark.parametrize("status", [CPL_SC, CPL_CA])
+def test_atomic_beside_far_link_return(status):
+    """An atomic received while the far side may still be in its down state is executed or
+    refused as peer down."""
+    model = make_model(native=True)
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=100)
+    request = fetchadd(0x40, 1, 1)
+    model.rx(0, request, BAR_WINDOWS, cycle=102)
+    if status == CPL_SC:
+        issued = far_native(request, 3)
+        model.tx(1, issued, cycle=110)
+        model.rx(1, completion(issued, HOST_B, data=old_at(0x40), byte_count=8), cycle=120)
+        model.tx(0, atomic_cpl(request, old_at(0x40)), cycle=130)
+    else:
+        model.tx(0, atomic_cpl(request, None, status=CPL_CA), cycle=110)
+    assert model.finish(140) == []
+
+
+def test_atomic_after_far_side_settled_must_run():
+    model = make_model(native=True)
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=100)
+    request = fetchadd(0x40, 1, 1)
+    model.rx(0, request, BAR_WINDOWS, cycle=420)
+    model.tx(0, atomic_cpl(request, None, status=CPL_CA), cycle=430)
+    assert any("no cause" in text for text in model.errors)

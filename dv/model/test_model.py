@@ -4,6 +4,7 @@ import pytest
 
 from .ntb import BAR_REGS, BAR_SYNC, BAR_WINDOWS, Dest, NtbModel, SideCfg, split_read, split_write
 from .regs import Err, Params, REG_CAPS, REG_ERR_FIRST, REG_ERR_HDR_LOG, REG_ERR_MASK, REG_ERR_STATUS, REG_ID
+from .regs import REG_STATUS
 from .regs import N_ERR_TYPE, win_reg
 from .regs import WIN_OFS_BASE_HI, WIN_OFS_BASE_LO, WIN_OFS_CTRL, WIN_OFS_XLAT_HI, WIN_OFS_XLAT_LO
 from .tlp import CPL_CA, CPL_SC, CPL_UR, Kind, Tlp, atomic, completion, malformed, mem_read, mem_write, message
@@ -373,13 +374,124 @@ def test_orphan_tag_reused_for_bar4_read(model):
     assert model.errors == []
 
 
-@pytest.mark.parametrize("gap, allowed", [(4, True), (40, False)])
-def test_abort_of_a_read_whose_data_just_arrived(model, gap, allowed):
+def abort(tag=1, byte_count=64):
+    return Tlp(typ=0b01010, req_id=HOST_A, tag=tag, cpl_id=0x0100, status=CPL_CA, byte_count=byte_count)
+
+
+@pytest.mark.parametrize("gap", [4, 40, 4000])
+@pytest.mark.parametrize("status", [CPL_SC, CPL_CA])
+def test_far_drop_before_the_data_left(model, gap, status):
+    """A read whose data has arrived but not yet left toward its requester ends with its data or
+    with Completer Abort, however long ago the data arrived."""
     read = mem_read(0x4000_0000, 64, HOST_A, tag=1)
     model.rx(0, read, BAR_WINDOWS, cycle=0)
     issued = issue(model, 8)
     model.rx(1, completion(issued, HOST_B, data=bytes(64)), cycle=50)
     model.link_down(1, cycle=50 + gap)
-    model.tx(0, Tlp(typ=0b01010, req_id=HOST_A, tag=1, cpl_id=0x0100, status=CPL_CA, byte_count=64),
-             cycle=60 + gap)
-    assert (model.errors == []) == allowed
+    answer = completion(read, 0x0100, data=bytes(64)) if status == CPL_SC else abort()
+    model.tx(0, answer, cycle=60 + gap)
+    assert model.finish(100 + gap) == []
+
+
+def test_far_drop_data_and_abort_is_caught(model):
+    read = mem_read(0x4000_0000, 64, HOST_A, tag=1)
+    model.rx(0, read, BAR_WINDOWS, cycle=0)
+    issued = issue(model, 8)
+    model.rx(1, completion(issued, HOST_B, data=bytes(64)), cycle=50)
+    model.link_down(1, cycle=60)
+    model.tx(0, completion(read, 0x0100, data=bytes(64)), cycle=70)
+    model.tx(0, abort(), cycle=75)
+    assert any("none expected" in text for text in model.errors)
+
+
+def test_abort_after_the_data_left_is_caught(model):
+    read = mem_read(0x4000_0000, 64, HOST_A, tag=1)
+    model.rx(0, read, BAR_WINDOWS, cycle=0)
+    issued = issue(model, 8)
+    model.rx(1, completion(issued, HOST_B, data=bytes(64)), cycle=50)
+    model.tx(0, completion(read, 0x0100, data=bytes(64)), cycle=55)
+    model.link_down(1, cycle=56)
+    model.tx(0, abort(), cycle=60)
+    assert any("none expected" in text for text in model.errors)
+
+
+@pytest.mark.parametrize("received", [100, 103, 300])
+@pytest.mark.parametrize("status", [CPL_SC, CPL_CA])
+def test_read_beside_far_link_return(model, received, status):
+    """The far link returns in cycle 100 after a drop in cycle 10, so its side may be in its down
+    state until cycle 410. A read received before then is forwarded or refused as peer down."""
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=100)
+    read = mem_read(0x4000_0000, 64, HOST_A, tag=1)
+    model.rx(0, read, BAR_WINDOWS, cycle=received)
+    if status == CPL_SC:
+        issued = issue(model, 8, cycle=received + 5)
+        model.rx(1, completion(issued, HOST_B, data=bytes(64)), cycle=received + 10)
+        model.tx(0, completion(read, 0x0100, data=bytes(64)), cycle=received + 15)
+    else:
+        model.tx(0, abort(), cycle=received + 5)
+    assert model.finish(received + 20) == []
+
+
+def test_read_after_far_side_settled_is_forwarded(model):
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=100)
+    model.rx(0, mem_read(0x4000_0000, 64, HOST_A, tag=1), BAR_WINDOWS, cycle=411)
+    model.tx(0, abort(), cycle=420)
+    assert any("no cause" in text for text in model.errors)
+
+
+def test_long_drop_settles_four_cycles_after_the_return(model):
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=1000)
+    model.rx(0, mem_read(0x4000_0000, 64, HOST_A, tag=1), BAR_WINDOWS, cycle=1004)
+    model.rx(0, mem_read(0x4000_0100, 64, HOST_A, tag=2), BAR_WINDOWS, cycle=1005)
+    model.tx(0, abort(1), cycle=1010)
+    model.tx(0, abort(2), cycle=1011)
+    assert len(model.errors) == 1 and "no cause" in model.errors[0]
+
+
+@pytest.mark.parametrize("forwarded", [False, True])
+def test_write_beside_far_link_return(model, forwarded):
+    """A write that the far side may still refuse lands or not, and holds back no later traffic."""
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=100)
+    write = mem_write(0x4000_0000, bytes([7] * 8), HOST_A)
+    later = mem_write(0x4000_0100, bytes([9] * 8), HOST_A)
+    read = mem_read(0x4000_0200, 4, HOST_A, tag=4)
+    model.rx(0, write, BAR_WINDOWS, cycle=102)
+    model.rx(0, later, BAR_WINDOWS, cycle=500)
+    model.rx(0, read, BAR_WINDOWS, cycle=501)
+    if forwarded:
+        model.tx(1, write.copy(fmt=0b011, addr=0x8_0000_0000, req_id=0x0200), cycle=105)
+    model.tx(1, later.copy(fmt=0b011, addr=0x8_0000_0100, req_id=0x0200), cycle=510)
+    issued = Tlp(fmt=1, typ=0, length=1, req_id=0x0200, tag=9, first_be=0xF, addr=0x8_0000_0200)
+    model.tx(1, issued, cycle=511)
+    model.rx(1, completion(issued, HOST_B, data=bytes(4)), cycle=520)
+    model.tx(0, completion(read, 0x0100, data=bytes(4)), cycle=530)
+    assert model.finish(600) == []
+
+
+def test_request_of_a_returning_host_may_go_unanswered(model):
+    """Host A sends reads right after its own link returns, before its side has left its down
+    state, and they may get no completion. A read sent after that must get one."""
+    model.link_down(0, cycle=10)
+    model.link_up(0, cycle=20)
+    model.rx(0, mem_read(0x4000_0000, 64, HOST_A, tag=1), BAR_WINDOWS, cycle=25)
+    model.rx(0, mem_read(0x0000_0000, 4, HOST_A, tag=2), BAR_REGS, cycle=26)
+    assert model.finish(600) == []
+    model.rx(0, mem_read(0x4000_0100, 64, HOST_A, tag=3), BAR_WINDOWS, cycle=700)
+    assert any("not finished" in text for text in model.finish(800))
+
+
+def test_status_bits_beside_link_changes(model):
+    model.link_down(1, cycle=10)
+    assert model.reg_care_mask(0, REG_STATUS) == 0x5
+    model.tick(20)
+    assert model.reg_care_mask(0, REG_STATUS) == 0x7
+    model.link_up(1, cycle=100)
+    assert model.reg_care_mask(0, REG_STATUS) == 0x5
+    model.tick(200)
+    assert model.reg_care_mask(0, REG_STATUS) == 0x7
+    model.tick(411)
+    assert model.reg_care_mask(0, REG_STATUS) == 0xF
