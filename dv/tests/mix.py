@@ -6,6 +6,7 @@ import cocotb
 
 from env.controller import Policy
 from model import Kind, Tlp, atomic, mem_read, mem_write, message
+from model.ntb import LINK_SYNC_CYCLES
 from model.regs import (REG_CTRL, REG_DB_MASK, REG_DB_RING, REG_ID, REG_RID_BASE, REG_SPAD_IN, REG_SPAD_OUT,
                         REG_STATUS)
 from model.tlp import CPL_SC, CPL_UR, FMT_3DW_DATA, TYPE_CPL
@@ -63,7 +64,7 @@ class MixBase(AtomicBase):
         self.records = []
         self.pool = {side: list(TAGS) for side in SIDES}
         self.open_since = None
-        self.paused = False
+        self.silent = set()
         self.memory_exact = True
         self.counts = {}
 
@@ -101,10 +102,11 @@ class MixBase(AtomicBase):
         return self.bar(side, 2) + OFFSET_OF[place] + offset
 
     def one_operation(self, side):
-        if not self.env.ctl[side].link_target:
-            side = FAR[side]
         names = list(self.weights)
         what = self.rng.choices(names, [self.weights[name] for name in names])[0]
+        # only writes come from a host whose side may still be in its down state
+        if side in self.silent and (what != "write" or not self.env.ctl[side].link_target):
+            side = FAR[side]
         if what != "write" and what != "bad" and not self.pool[side]:
             what = "write"
         getattr(self, f"op_{what}")(side)
@@ -264,25 +266,33 @@ class MixBase(AtomicBase):
 
     # Link events
     async def bounce(self, side, down_cycles):
-        """Drop the link of `side` for `down_cycles`. Requests not yet answered, and those sent
-        while it is down, may end either way the specification allows."""
+        """Drop the link of `side` for `down_cycles` while the other host keeps sending. Requests
+        not yet answered, and those sent until the side is back, may end either way the
+        specification allows."""
         live = FAR[side]
+        ctl = self.env.ctl[live]
         self.open_since = self.cycle
         for request in self.records:
             if not self.settled(request):
                 request.exposed = True
         self.memory_exact = False
+        self.silent.add(side)
         self.env.ctl[side].set_link(0)
         self.log.info("link %s down in cycle %d for %d cycles", side, self.cycle + 1, down_cycles)
         await self.cycles(down_cycles)
 
-        # The model sees neither the pipeline delay of the link state nor the end of the flush, so no
-        # TLP arrives near the return
-        self.paused = True
-        ok = await self.env.engine.wait_until(lambda: self.env.ctl[live].rx_idle_now(), 20000)
-        assert ok, f"RX {live} never went idle while link {side} was down"
-        await self.cycles(32)
+        # The model decides a request's outcome when it is received, so the live side receives
+        # nothing in the few cycles before the link returns
+        saved = ctl.rx_idle, ctl.rx_second_start
+        ctl.rx_idle, ctl.rx_second_start = Policy(self.rng, 1.0, 1), False
+        ok = await self.env.engine.wait_until(lambda: ctl.rx_current is None, 20000)
+        assert ok, f"RX {live} never finished its TLP while link {side} was down"
+        await self.cycles(LINK_SYNC_CYCLES + 1)
         self.env.ctl[side].set_link(1)
+        await self.cycles(2)
+        ctl.rx_idle, ctl.rx_second_start = saved
+
+        # a host's requests may go unanswered until its side has left the down state
         for _ in range(100):
             status = await self.reg_read(live, REG_STATUS)
             if status & (STATUS_FAR_UP | STATUS_FAR_DOWN) == STATUS_FAR_UP:
@@ -290,7 +300,7 @@ class MixBase(AtomicBase):
             await self.cycles(20)
         else:
             raise AssertionError(f"side {side} stayed in its down state (STATUS of {live} {status:#x})")
-        self.paused = False
+        self.silent.discard(side)
         self.open_since = None
 
     def settled(self, request):
@@ -361,8 +371,6 @@ class MixBase(AtomicBase):
         for index in range(operations):
             if link_at is not None and index == link_at[0]:
                 bounce = cocotb.start_soon(self.bounce(*link_at[1:]))
-            while self.paused:
-                await self.cycles(1)
             self.one_operation(self.rng.choice(SIDES))
             if self.rng.random() < gap:
                 await self.cycles(self.rng.randrange(1, 6))

@@ -83,8 +83,8 @@ class M1RestampAtLockExit(ProtocolBase):
 @case("test_m2_engine_write_in_sequence", timeout_us=30000)
 class M2EngineWriteInSequence(ProtocolBase):
     """Egress B is short of posted data credit with a backlog of long writes when an emulated
-    FetchAdd's write gets its number. A flag write posted after it, and a native FetchAdd to the
-    line parked behind it, both leave after the engine's write."""
+    FetchAdd's write gets its number. The native FetchAdd to the line parked behind it leaves after
+    the engine's write, and a flag write posted later may leave on either side of it."""
 
     async def scenario(self):
         ctl_b = self.env.ctl["b"]

@@ -2,7 +2,7 @@
 
 from env.controller import Policy
 from model import Err, Kind
-from model.regs import REG_ERR_STATUS, REG_ID
+from model.regs import REG_ERR_STATUS, REG_ID, REG_STATUS
 from model.tlp import CPL_CA
 from bench import FAR, SIDES, case, random_bytes
 from test_atomics import FABRIC, LINE, AtomicBase
@@ -11,6 +11,8 @@ from test_reads import WIN_OFFSET as READ_OFFSET
 from test_reads import ReadBase
 
 CONTAINMENT = 400
+STATUS_FAR_UP = 1 << 1
+STATUS_FAR_DOWN = 1 << 3
 
 
 @case("test_link_down_full_tags", timeout_us=30000)
@@ -196,8 +198,9 @@ def amount(value, size=8):
 class RequesterLinkBounceParked(AtomicBase):
     """Same-line atomics and a read of host A are parked behind an emulated FetchAdd whose read
     host B holds, and reads of other lines pass them. Link A drops for four cycles, and host A
-    sends new requests at once. No old request is answered, each new one gets exactly one
-    completion with its own value, and the parked atomics still execute in arrival order."""
+    sends new requests as soon as side B's STATUS shows side A out of its down state. No old
+    request is answered, each new one gets exactly one completion with its own value, and the
+    parked atomics still execute in arrival order."""
 
     bounce_cycles = 4
     line = 0x1000
@@ -247,11 +250,19 @@ class RequesterLinkBounceParked(AtomicBase):
         await self.wait(answered, timeout=3000)
         self.check_reads(answered, self.passing_base)
 
-        # quick bounce of link A, new requests at once
+        # quick bounce of link A, new requests once side A is back
         ctl_a = self.env.ctl["a"]
         ctl_a.set_link(0)
         await self.cycles(self.bounce_cycles)
         ctl_a.set_link(1)
+        for _ in range(100):
+            status = await self.reg_read("b", REG_STATUS)
+            if status & (STATUS_FAR_UP | STATUS_FAR_DOWN) == STATUS_FAR_UP:
+                break
+            await self.cycles(10)
+        else:
+            raise AssertionError(f"side A stayed in its down state (STATUS of B {status:#x})")
+        self.log.info("side A back in cycle %d", self.cycle)
         new_reads = [self.read(FABRIC, self.new_read_base + 0x100 * index, 64) for index in range(4)]
         new_atomics = []
         for index in range(3):

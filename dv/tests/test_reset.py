@@ -76,10 +76,11 @@ FIRST_TAGS = list(range(100, 116))
 @case("test_reset_every_port_and_first_access", timeout_us=40000)
 class ResetEveryPortFirstAccess(MixBase):
     """Reset in the middle of mixed traffic from both hosts, six times. While rst_n is low and
-    until init_done rises no port of either side moves: no TX beat, no MSI-X request, no credit
-    returned. Each round both hosts queue one access of every kind, and a different kind goes in
-    the first cycle of init_done: a write and a read and an atomic through BAR2 (whose windows
-    reset disabled), register and BAR4 accesses and a doorbell ring."""
+    until init_done rises no port of either side moves: no TX beat, no MSI-X request, and the
+    credit-return outputs at zero, as the interface specification requires (Clock and reset).
+    Each round both hosts queue one access of every kind, and a different kind goes in the first
+    cycle of init_done: a write and a read and an atomic through BAR2 (whose windows reset
+    disabled), register and BAR4 accesses and a doorbell ring."""
 
     # emulated atomics from both hosts have a test of their own
     places = (DIRECT,)
