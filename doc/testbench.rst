@@ -56,9 +56,12 @@ came true. ``dv/tests/responders.py`` holds two stand-ins for host behaviour:
 timing that the test chooses, and ``CompletionCatcher`` takes the completions
 of raw reads before they reach the host.
 ``dv/tests/mix.py`` drives random traffic of both hosts at once, with bad input
-and link drops, for the mixed tests. Near a link return it holds new traffic
-until ``STATUS`` of the live side shows the far side back, because the model
-cannot see when the flush ends.
+and link drops, for the mixed tests. The live host keeps sending through a
+link drop and its return. The host whose link dropped sends only writes
+until ``STATUS`` of the live side shows its side out of the down state,
+because its other requests may get no completion before then. The live
+side's RX is also held idle for the five cycles before the link returns,
+because the model decides the outcome of a request when it is received.
 
 Cycles
 ======
@@ -156,7 +159,7 @@ Controller model
      -
      - sideband values that win over the config space (``bus_master_en``, ``bdf``, ``max_payload`` and so on)
    * - ``link_down_sop_slack``
-     - 2
+     - 3
      - cycles after a link drop in which the bridge may still start or end a TLP normally
    * - ``credits``
      -
@@ -168,7 +171,9 @@ Controller model
 The TX sink checks the stream rules (one start and one end per segment, no
 start while a TLP is open, nullify only with eop), the TX credits of every TLP
 at its first beat, no new TLP more than ``link_down_sop_slack`` cycles after a
-link drop, and that a TLP open at the drop ends nullified. The credit counters
+link drop, and that a TLP open at the drop ends nullified unless it ends
+within those cycles. With ``link_up`` driven low in cycle ``n``, a TLP may
+still start or end normally up to cycle ``n + 3``. The credit counters
 check that returns never exceed what was used. The MSI-X sink checks that no
 request is raised in reset or before ``init_done``, and that a request waiting
 for ``ready`` keeps ``valid`` and its vector while the link is up. We assume
@@ -226,17 +231,18 @@ Environment calls
 Where the model accepts more than one outcome
 =============================================
 
-The model of atomics through a window cannot see some internal moments, so
-it accepts every outcome that the specification allows around them.
+The model cannot see some internal moments of the bridge, so it accepts every
+outcome that the specification allows around them.
 
 * The native or emulated mode is chosen when an atomic leaves the lock stage.
   The model accepts the mode that the window or lookup entry and the far
   side's AtomicOp Requester Enable gave at acceptance, and the one they give
   when the far TLP is sent.
-* The write of an emulated atomic gets its posted sequence number a few
-  cycles after its read data arrives, and a host write a few cycles after it
-  is received. The model orders the two only when they are more than 32
-  cycles apart.
+* The write of an emulated atomic must leave after the host writes that were
+  numbered before its read left. The model cannot see when a host write is
+  numbered, so it orders the atomic's write only after the host writes
+  received before the atomic, and lets every later host write go either side
+  of it.
 * A native atomic that the far host answers with UR or CA is taken as not
   executed, so the far memory keeps its value.
 * A host read of 4, 8 or 16 bytes at an operand address looks the same at the
@@ -248,12 +254,29 @@ it accepts every outcome that the specification allows around them.
 * An atomic of a host whose link dropped may still be sent, or may time out
   unseen. The model accepts both, and takes one that is past nine eighths of
   the timeout as timed out.
-* When the far link drops after a native atomic's completion has reached the
-  bridge, or after an emulated atomic's write has left, the requester may get
-  the value or Completer Abort, because the moment its completion counts as
-  sent is internal. The model accepts both.
-* A read whose last completion arrived up to 16 cycles before the completer's
-  link dropped may still end with Completer Abort.
+* When the far link drops, a read or atomic whose data or old value has
+  reached the bridge but whose completion has not yet left toward the
+  requester may end with its data or with Completer Abort, however long ago
+  the data arrived. The model accepts either for the bytes still to come, and
+  fails a request that gets both.
+* A request received while the far side may still be in its down state is
+  forwarded or refused as peer down. The model takes that window to run from
+  the return of the far link to four cycles after it, or to 400 cycles after
+  the drop if that is later, and accepts both outcomes and both error logs
+  inside it. A write it may have refused holds back no later TLP.
+* A request received within four cycles after the far link drops may be
+  forwarded and then flushed instead of refused, which looks the same at the
+  ports. One received in the four cycles before a return could be forwarded
+  too, and the model cannot follow that, so the mixed tests send nothing
+  then.
+* A request of a host whose own side may still be in its down state (the
+  same window, for its own link) may get no completion. The model accepts a
+  correct completion or none for reads and atomics through a window and for
+  register reads. It does not extend this to BAR4 accesses, and the tests
+  send those only once ``STATUS`` shows the side back.
+* ``STATUS`` bits of a side are not checked within four cycles of a change of
+  its link, and its down-state bit is not checked while that side may be in
+  its down state.
 * A link change and an RX beat driven in the same cycle meet at the same
   clock edge, so the scoreboard gives the model the link change first.
 
