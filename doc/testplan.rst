@@ -107,13 +107,13 @@ Top-level tests
    * - Link-down containment with a full tag table within 400 cycles (DR10)
      - ``test_link_down_full_tags``
      - ``top.link.event``
-   * - Link drops of either side at random moments of mixed traffic, 1 to 300 cycles long, eight times
+   * - Link drops of either side at random moments of mixed traffic, 1 to 300 cycles long, eight times, the live host sending through each drop and return
      - ``test_link_drops_random``
      - ``top.link.event``, ``plan.link.mid_tlp``
    * - An orphaned completion after the requester's link returns (R2-4)
      - ``test_r2_orphaned_completion``
      -
-   * - Link A bounces for four cycles with same-line atomics and a read parked behind a held emulated FetchAdd and reads of other lines past them; new requests at once: old ones never answered, new ones answered once, the parked line executes in arrival order
+   * - Link A bounces for four cycles with same-line atomics and a read parked behind a held emulated FetchAdd and reads of other lines past them; new requests as soon as side A is out of its down state: old ones never answered, new ones answered once, the parked line executes in arrival order
      - ``test_requester_link_bounce_parked``
      - ``top.link.event``
    * - Link down in mid-write at the source, the far TX nullifies (DR6)
@@ -130,6 +130,9 @@ Top-level tests
      - ``plan.rx.segments``
    * - A write whose length field disagrees with its end beside good writes, in either slot, with the egress idle or stalled, and in slot 1 after a long write ending in slot 0
      - ``test_length_against_eop_beside_next_tlp``
+     - ``plan.rx.segments``
+   * - A write marked ``err`` by the controller in slot 1 beside a BAR4 read, a register read, a good write or a window read, alone and behind a write that the far egress splits, with TX free and stalled
+     - ``test_controller_err_in_second_slot``
      - ``plan.rx.segments``
    * - Bad input of every kind (malformed, poisoned, outside every window or lookup entry, no BAR hit, unknown requester ID, unexpected completion, controller ``err``, messages) as a quarter of the TLPs of both hosts under load, good traffic answered in full and far memory exact
      - ``test_bad_input_under_load``

@@ -289,3 +289,58 @@ class LengthAgainstEopBesideNextTlp(ErrorBase):
         count = await self.reg_read("a", REG_ERR_COUNT + 4 * Err.MALFORMED)
         assert count == len(bad), f"{count} malformed TLPs counted, {len(bad)} sent"
         self.finish()
+
+
+@case("test_controller_err_in_second_slot", timeout_us=5000)
+class ControllerErrInSecondSlot(ErrorBase):
+    """Host B sends a write that the controller marks with err in slot 1 of a beat whose slot 0
+    holds a BAR4 read, a register read, a good write or a window read, alone and right behind a
+    write that egress A must split and a register read, with TX A free and stalled. Every marked
+    write is dropped and logged as an RX discard, and its neighbours are served."""
+
+    async def scenario(self):
+        _, memory = await self.map_window("b", WIN, WIN_OFFSET, WIN_LOG2)
+        await self.quiet()
+        tags = list(range(32, 96))
+        catcher = CompletionCatcher(self, "b", tags)
+        bar0 = self.bar("b", 0)
+        bar2 = self.bar("b", 2) + WIN_OFFSET
+        bar4 = self.bar("b", 4)
+        before = bytes(memory[0x800:0x1000])
+        marked = 0
+        for round_index, (lead, stall) in enumerate(((False, 0.0), (True, 0.0), (False, 0.5), (True, 0.5))):
+            self.env.ctl["a"].tx_backpressure = Policy(self.rng, stall, 3)
+            for index, kind in enumerate(("BAR4 read", "register read", "good write", "window read")):
+                number = 4 * round_index + index
+                if lead:
+                    # 87 dwords end in slot 0, and a register read fills slot 1 of that beat
+                    long_write = mem_write(bar2 + 0x2000 + 0x200 * index + 0xFC, random_bytes(self.rng, 332), HOST_ID)
+                    item = self.send_words("b", long_write.to_words(), 2)
+                    item.idle_before = 1
+                    self.send_words("b", mem_read(bar0, 4, HOST_ID, tags.pop()).to_words(), 0)
+                tag = tags.pop()
+                if kind == "BAR4 read":
+                    first, bar = mem_read(bar4 + 0x1000, 8, HOST_ID, tag), 4
+                elif kind == "register read":
+                    first, bar = mem_read(bar0, 4, HOST_ID, tag), 0
+                elif kind == "good write":
+                    first, bar = mem_write(bar2 + 0x100 + 0x10 * number, random_bytes(self.rng, 16), HOST_ID), 2
+                else:
+                    first, bar = mem_read(bar2 + 0x40, 4, HOST_ID, tag), 2
+                one = self.send_words("b", first.to_words(), bar)
+                one.idle_before = int(not lead)
+                bad = mem_write(bar2 + 0x800 + 0x40 * number, random_bytes(self.rng, 16), HOST_ID, force_4dw=True)
+                two = self.send_words("b", bad.to_words(), 2, err=True)
+                marked += 1
+                await self.sent(one, two)
+                assert one.end_cycle == two.start_cycle and two.start_segment == 1, \
+                    f"{kind}: the marked write did not follow in slot 1 of the same beat"
+                await self.quiet()
+                name = f"{kind}{' after a long write' if lead else ''}"
+                landed = bytes(memory[0x800 + 0x40 * number:0x810 + 0x40 * number])
+                assert landed == before[0x40 * number:0x40 * number + 16], f"{name}: the write marked with err landed"
+                if kind != "good write":
+                    assert catcher.status(tag) == CPL_SC, f"{name}: ended with {catcher.status(tag)}"
+        count = await self.reg_read("b", REG_ERR_COUNT + 4 * Err.RX_DISCARD)
+        assert count == marked, f"{count} RX discards counted, {marked} marked"
+        catcher.detach()
