@@ -344,10 +344,8 @@ class ControllerSide(uvm_component):
         self.cfg.link_up = up
         self.cfg_dirty = True
         if up:
-            if self.tx_open is not None:
-                self.error(f"{self.tx_open} still open when the link came back up")
-                self.tx_open = None
-            # flow control is initialized again at every link up
+            # Flow control starts again at every link up. A TLP cut by a short bounce may still be
+            # open here, and it is discarded when it ends.
             self.reset_tx_credits()
         else:
             self.link_down_cycle = self.engine.cycle
@@ -631,7 +629,7 @@ class ControllerSide(uvm_component):
                 item.end_cycle = cycle
                 item.nullified = bool(null)
                 self.tx_open = None
-                if item.link_down and item.started_up and not item.nullified and \
+                if item.link_down and not item.nullified and \
                         cycle - self.link_down_cycle > self.link_down_sop_slack:
                     self.error(f"{item} was open at link down and ended without nullify")
                 if not item.nullified:
@@ -654,8 +652,10 @@ class ControllerSide(uvm_component):
             return
         vector = self.msix_vector.get()
         held = self.msix_held
-        # a request toward a side whose link is down may be dropped before it is taken
-        if held is not None and self.cfg.link_up and (not valid or vector != held):
+        # The side withdraws a request when it enters its down state, which it may do up to four
+        # cycles after link_up falls, so after a short bounce the link can be up again by then.
+        entering = self.link_down_cycle is not None and cycle - self.link_down_cycle <= 4
+        if held is not None and self.cfg.link_up and not entering and (not valid or vector != held):
             self.error(f"MSI-X request for vector {held} changed before it was taken "
                        f"(valid {valid}, vector {vector})")
         if valid and held is None:
