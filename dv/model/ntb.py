@@ -196,6 +196,7 @@ class NtbModel:
         self.down_cycle = [None, None]
         self.link_change = [None, None]
         self.settle = [None, None]
+        self.refused = [[], []]
         self.credits = [{"ph": 0, "pd": 0, "nph": 0, "npd": 0} for _ in range(2)]
         self.rx_serial = [0, 0]
         self.posted = [collections.deque(), collections.deque()]
@@ -302,6 +303,30 @@ class NtbModel:
         start = self.down_cycle[side] if self.down_cycle[side] is not None else self.now
         self.settle[side] = max(self.now + LINK_SYNC_CYCLES, start + CONTAINMENT_CYCLES)
         self.doorbells.link_up(side, self.now)
+        for cycle, requester, tlp, verdict, entry in self.refused[side]:
+            if self.now - cycle <= LINK_SYNC_CYCLES:
+                self._refused_or_forwarded(requester, tlp, verdict, entry)
+        self.refused[side].clear()
+
+    def _refused_or_forwarded(self, side: int, tlp: Tlp, verdict: Verdict, entry):
+        """A request refused as peer down just before the far link returned may also have been
+        forwarded, so it now goes either way."""
+        verdict.peer_down_ok = True
+        if tlp.kind == Kind.MWR:
+            self._enqueue_posted(side, tlp, verdict)
+            return
+        queue = self.local_cpl[side].get((tlp.req_id, tlp.tag))
+        if entry is None or not queue or not any(item is entry for item in queue):
+            return
+        if tlp.ep:
+            entry.statuses = (CPL_CA, CPL_UR)
+            return
+        queue.remove(entry)
+        if tlp.kind in ATOMIC_KINDS:
+            self.atomics.accept(side, tlp, verdict, peer_down_ok=True)
+        else:
+            self._enqueue_read(side, tlp, verdict)
+            self.atomics.read_accepted(side, tlp, verdict)
 
     def far_ok(self, side: int) -> bool:
         far = self.far(side)
@@ -420,6 +445,7 @@ class NtbModel:
         if regs.rid_check and not regs.rid_known(tlp.req_id):
             return reject(Err.UNKNOWN_RID, reason="unknown requester ID")
         if not self.far_ok(side):
+            verdict.window, verdict.out_addr = window, out_addr
             return reject(Err.PEER_DOWN, CPL_CA, reason="far side down")
         if tlp.ep and not posted:
             if self.may_be_down(self.far(side)):
@@ -513,6 +539,16 @@ class NtbModel:
                 self.atomics.read_accepted(side, tlp, verdict)
         elif verdict.dest == Dest.CPL:
             self._rx_completion(side, tlp)
+        far = self.far(side)
+        if verdict.error == Err.PEER_DOWN and verdict.out_addr is not None and not self.cfg[far].link_up \
+                and self.cfg[far].bme:
+            entry = None
+            if verdict.dest == Dest.REJECT and not self.down[side]:
+                queue = self.local_cpl[side].get((tlp.req_id, tlp.tag))
+                entry = queue[-1] if queue else None
+            self.refused[far] = [record for record in self.refused[far]
+                                 if self.now - record[0] <= LINK_SYNC_CYCLES]
+            self.refused[far].append((self.now, side, tlp, verdict, entry))
         return verdict
 
     def _error_completion(self, side: int, tlp: Tlp, status: int) -> Tlp:
@@ -660,15 +696,17 @@ class NtbModel:
             self.posted_enq_cycles[far].append(self.now)
 
     def posted_head(self, side: int, tlp: Tlp) -> PostedExpect | None:
-        """The host write that a posted TLP sent on `side` must be. Writes at the head that may
+        """The host write that a posted TLP sent on `side` must be. Writes ahead of it that may
         have been refused as peer down are dropped from the queue when a later one leaves."""
         queue = self.posted[side]
-        while queue:
-            head = queue[0]
-            if not head.optional or head.next_piece or compare_write(head.pieces[0], tlp) is None:
+        for index, head in enumerate(queue):
+            if compare_write(head.pieces[head.next_piece], tlp) is None:
+                for _ in range(index):
+                    queue.popleft()
                 return head
-            queue.popleft()
-        return None
+            if not head.optional or head.next_piece:
+                break
+        return queue[0] if queue else None
 
     # Reads through a window
     def _enqueue_read(self, side: int, tlp: Tlp, verdict: Verdict, optional: bool = False):

@@ -707,3 +707,16 @@ def test_atomic_after_far_side_settled_must_run():
     model.rx(0, request, BAR_WINDOWS, cycle=420)
     model.tx(0, atomic_cpl(request, None, status=CPL_CA), cycle=430)
     assert any("no cause" in text for text in model.errors)
+
+
+def test_atomic_just_before_far_link_return_may_run():
+    model = make_model(native=True)
+    model.link_down(1, cycle=10)
+    request = fetchadd(0x40, 1, 1)
+    model.rx(0, request, BAR_WINDOWS, cycle=97)
+    model.link_up(1, cycle=100)
+    issued = far_native(request, 3)
+    model.tx(1, issued, cycle=110)
+    model.rx(1, completion(issued, HOST_B, data=old_at(0x40), byte_count=8), cycle=120)
+    model.tx(0, atomic_cpl(request, old_at(0x40)), cycle=130)
+    assert model.finish(140) == []

@@ -495,3 +495,31 @@ def test_status_bits_beside_link_changes(model):
     assert model.reg_care_mask(0, REG_STATUS) == 0x7
     model.tick(411)
     assert model.reg_care_mask(0, REG_STATUS) == 0xF
+
+
+@pytest.mark.parametrize("received, either", [(96, True), (99, True), (90, False)])
+@pytest.mark.parametrize("status", [CPL_SC, CPL_CA])
+def test_read_just_before_far_link_return(model, received, either, status):
+    """A read received up to four cycles before the far link returns may be forwarded as well."""
+    model.link_down(1, cycle=10)
+    read = mem_read(0x4000_0000, 64, HOST_A, tag=1)
+    model.rx(0, read, BAR_WINDOWS, cycle=received)
+    model.link_up(1, cycle=100)
+    if status == CPL_SC:
+        issued = issue(model, 8, cycle=105)
+        model.rx(1, completion(issued, HOST_B, data=bytes(64)), cycle=110)
+        model.tx(0, completion(read, 0x0100, data=bytes(64)), cycle=115)
+    else:
+        model.tx(0, abort(), cycle=105)
+    assert (model.finish(700) == []) == (either or status == CPL_CA)
+
+
+@pytest.mark.parametrize("forwarded", [False, True])
+def test_write_just_before_far_link_return(model, forwarded):
+    model.link_down(1, cycle=10)
+    write = mem_write(0x4000_0000, bytes([7] * 8), HOST_A)
+    model.rx(0, write, BAR_WINDOWS, cycle=98)
+    model.link_up(1, cycle=100)
+    if forwarded:
+        model.tx(1, write.copy(fmt=0b011, addr=0x8_0000_0000, req_id=0x0200), cycle=105)
+    assert model.finish(700) == []
