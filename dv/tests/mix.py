@@ -6,7 +6,6 @@ import cocotb
 
 from env.controller import Policy
 from model import Kind, Tlp, atomic, mem_read, mem_write, message
-from model.ntb import LINK_SYNC_CYCLES
 from model.regs import (REG_CTRL, REG_DB_MASK, REG_DB_RING, REG_ID, REG_RID_BASE, REG_SPAD_IN, REG_SPAD_OUT,
                         REG_STATUS)
 from model.tlp import CPL_SC, CPL_UR, FMT_3DW_DATA, TYPE_CPL
@@ -270,7 +269,6 @@ class MixBase(AtomicBase):
         not yet answered, and those sent until the side is back, may end either way the
         specification allows."""
         live = FAR[side]
-        ctl = self.env.ctl[live]
         self.open_since = self.cycle
         for request in self.records:
             if not self.settled(request):
@@ -280,17 +278,7 @@ class MixBase(AtomicBase):
         self.env.ctl[side].set_link(0)
         self.log.info("link %s down in cycle %d for %d cycles", side, self.cycle + 1, down_cycles)
         await self.cycles(down_cycles)
-
-        # The model decides a request's outcome when it is received, so the live side receives
-        # nothing in the few cycles before the link returns
-        saved = ctl.rx_idle, ctl.rx_second_start
-        ctl.rx_idle, ctl.rx_second_start = Policy(self.rng, 1.0, 1), False
-        ok = await self.env.engine.wait_until(lambda: ctl.rx_current is None, 20000)
-        assert ok, f"RX {live} never finished its TLP while link {side} was down"
-        await self.cycles(LINK_SYNC_CYCLES + 1)
         self.env.ctl[side].set_link(1)
-        await self.cycles(2)
-        ctl.rx_idle, ctl.rx_second_start = saved
 
         # a host's requests may go unanswered until its side has left the down state
         for _ in range(100):
