@@ -110,6 +110,9 @@ Top-level tests
    * - Link drops of either side at random moments of mixed traffic, 1 to 300 cycles long, eight times, the live host sending through each drop and return
      - ``test_link_drops_random``
      - ``top.link.event``, ``plan.link.mid_tlp``
+   * - The same with native atomics only
+     - ``test_link_drops_random_native``
+     - ``top.link.event``, ``plan.link.mid_tlp``
    * - An orphaned completion after the requester's link returns (R2-4)
      - ``test_r2_orphaned_completion``
      -
@@ -118,6 +121,9 @@ Top-level tests
      - ``top.link.event``
    * - Link down in mid-write at the source, the far TX nullifies (DR6)
      - ``test_dr6_link_down_mid_write``
+     - ``plan.link.mid_tlp``
+   * - The source link bounces for 1 to 8 cycles deep in a write or right after its first beat, the far egress free or holding a backlog for posted credit, writes at once or 20 cycles later
+     - ``test_source_link_bounce_mid_write``
      - ``plan.link.mid_tlp``
    * - Link down in mid-TLP at source and destination, both sides
      - ``test_link_down_mid_tlp_both_sides``

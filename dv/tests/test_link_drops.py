@@ -1,6 +1,7 @@
 """Link drops of either side at random moments of mixed traffic."""
 
 from bench import SIDES, case
+from test_atomics import DIRECT
 from mix import MixBase
 
 
@@ -25,3 +26,10 @@ class LinkDropsRandom(MixBase):
         await self.epoch(60, 0.0)
         self.log.info("operations %s", self.counts)
         self.finish()
+
+
+@case("test_link_drops_random_native", timeout_us=120000)
+class LinkDropsRandomNative(LinkDropsRandom):
+    """The same with native atomics only, so the drops meet no emulated read-modify-write."""
+
+    places = (DIRECT,)

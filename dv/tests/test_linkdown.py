@@ -3,8 +3,9 @@
 from env.controller import Policy
 from model import Err, Kind
 from model.regs import REG_ERR_STATUS, REG_ID, REG_STATUS
-from model.tlp import CPL_CA
+from model.tlp import CPL_CA, CPL_SC
 from bench import FAR, SIDES, case, random_bytes
+from responders import CompletionCatcher
 from test_atomics import FABRIC, LINE, AtomicBase
 from test_posted import WIN_OFFSET, PostedBase
 from test_reads import WIN_OFFSET as READ_OFFSET
@@ -188,6 +189,120 @@ class LinkDownMidTlpBothSides(LinkDropBase):
             await self.quiet(timeout=60000)
             self.check_memory([source])
             await self.check_far_alive(source)
+
+
+@case("test_source_link_bounce_mid_write", timeout_us=20000)
+class SourceLinkBounceMidWrite(LinkDropBase):
+    """For each side: its link drops for 1 to 8 cycles while it sends a write, either deep into a
+    512-byte write or right after the first beat of a write that starts in slot 1, with the far
+    egress free or holding a backlog of writes for posted credit until the link is back, and
+    writes follow at once or 20 cycles after the return. The cut write never lands and every later
+    write lands whole."""
+
+    host_options = {"a": {"max_payload": 2}, "b": {"max_payload": 2}}
+
+    async def scenario(self):
+        await self.setup_windows()
+        for side in SIDES:
+            self.env.ctl[side].set_tx_credits(init={"ph": 4, "pd": 64})
+        for source in SIDES:
+            _, memory, shadow = self.maps[source]
+            far_ctl = self.env.ctl[FAR[source]]
+            plan = [(1, False, 20), (4, False, 0), (8, False, 20), (1, True, 0), (4, True, 0), (4, True, 20),
+                    (8, True, 0)]
+            for (bounce, early, wait), stalled in [(step, False) for step in plan] + [(step, True) for step in plan]:
+                if stalled:
+                    far_ctl.starve("p", True)
+                    for index in range(3):
+                        self.post(source, 0x6000 + 0x200 * index, random_bytes(self.rng, 512))
+                if early:
+                    # a one-segment write, then a 4DW write of six dwords that stops after its first beat
+                    lead = self.post(source, 0x2400, random_bytes(self.rng, 4))
+                    lead.idle_before = 1
+                    tlp = self.window_write_tlp(source, WIN_OFFSET + 0x2000, random_bytes(self.rng, 24))
+                    cut = self.send(source, tlp, bar=2, stall=1.0)
+                    ctl = self.env.ctl[source]
+                    ok = await self.env.engine.wait_until(lambda: ctl.rx_current is cut, 5000)
+                    assert ok, f"the write from {source} to cut never started"
+                else:
+                    await self.open_write(source, destination_open=False)
+                self.env.ctl[source].set_link(0)
+                await self.cycles(bounce)
+                self.env.ctl[source].set_link(1)
+                await self.cycles(wait)
+                far_ctl.starve("p", False)
+                for index in range(4):
+                    self.post(source, 0x4000 + 0x200 * index, random_bytes(self.rng, 512))
+                await self.quiet(timeout=60000, credits=False)
+                name = (f"a write from {source} cut {'after its first beat' if early else 'deep'} by a {bounce}-cycle "
+                        f"bounce, far egress {'held' if stalled else 'free'}, writes {wait} cycles after")
+                assert bytes(memory[0x2000:0x2200]) == bytes(512), f"{name}: the cut write landed"
+                self.check_memory([source])
+
+
+@case("test_short_far_link_drop", timeout_us=20000)
+class ShortFarLinkDrop(LinkDropBase):
+    """Link B drops for one to three cycles while writes and reads of host A wait at egress B for
+    TX ready or for credit. The side enters its down state however short the drop: the queued
+    writes are dropped, the queued reads end with Completer Abort, and traffic after the return
+    lands."""
+
+    async def scenario(self):
+        await self.setup_windows()
+        tags = list(range(32, 96))
+        catcher = CompletionCatcher(self, "a", tags)
+        ctl_b = self.env.ctl["b"]
+        _, memory, shadow = self.maps["a"]
+        default_credits = dict(ctl_b.tx_init)
+        plan = [(1, "ready"), (2, "ready"), (3, "ready"), (1, "credit"), (2, "credit"), (3, "credit")]
+        for round_index, (bounce, hold) in enumerate(plan):
+            if hold == "ready":
+                ctl_b.tx_backpressure = Policy(self.rng, 1.0, 1)
+            else:
+                # one write and one read may leave, the rest wait for credits that never come
+                ctl_b.set_tx_credits(init={"ph": 1, "pd": 16, "nph": 1})
+                ctl_b.starve("p", True)
+                ctl_b.starve("np", True)
+            before = bytes(memory[0x1000:0x2000])
+            reads = []
+            for index in range(4):
+                data = random_bytes(self.rng, 256)
+                self.send("a", self.window_write_tlp("a", WIN_OFFSET + 0x1000 + 0x100 * index, data), bar=2)
+                tag = tags[8 * round_index + index]
+                self.send("a", self.window_read_tlp("a", WIN_OFFSET + 0x3000 + 0x40 * index, 64, tag), bar=2)
+                reads.append(tag)
+            ok = await self.env.engine.wait_until(lambda: self.env.ctl["a"].rx_idle_now(), 2000)
+            assert ok, "RX A never went idle"
+            await self.cycles(40)
+            ctl_b.set_link(0)
+            await self.cycles(bounce)
+            ctl_b.set_link(1)
+            await self.cycles(20)
+            ctl_b.tx_backpressure = Policy(self.rng, 0.0, 1)
+            ctl_b.starve("p", False)
+            ctl_b.starve("np", False)
+            ctl_b.set_tx_credits(init=default_credits)
+            ok = await self.env.engine.wait_until(lambda: catcher.all_done(reads), 2000)
+            assert ok, f"{bounce}-cycle drop: reads {[tag for tag in reads if not catcher.done(tag)]} never ended"
+            # with credit held, the first write and read may have left before the drop
+            sent = 1 if hold == "credit" else 0
+            statuses = {tag: catcher.status(tag) for tag in reads[sent:]}
+            name = f"{bounce}-cycle drop, egress B waiting for {hold}"
+            assert all(status == CPL_CA for status in statuses.values()), f"{name}: queued reads ended with {statuses}"
+            await self.cycles(200)
+            landed = [index for index in range(sent, 4)
+                      if memory[0x1000 + 0x100 * index:0x1100 + 0x100 * index] != before[0x100 * index:0x100 * (index + 1)]]
+            assert not landed, f"{name}: queued writes {landed} landed"
+            shadow[0x1000:0x2000] = memory[0x1000:0x2000]
+
+            # traffic after the return
+            tag = tags[8 * round_index + 4]
+            self.post("a", 0x4000 + 0x200 * round_index, random_bytes(self.rng, 512))
+            self.send("a", self.window_read_tlp("a", WIN_OFFSET + 0x3000, 64, tag), bar=2)
+            await self.quiet(timeout=60000, credits=False)
+            assert catcher.status(tag) == CPL_SC, f"{name}: the read after the return ended with {catcher.status(tag)}"
+            self.check_memory(["a"])
+        catcher.detach()
 
 
 def amount(value, size=8):
