@@ -59,9 +59,7 @@ of raw reads before they reach the host.
 and link drops, for the mixed tests. The live host keeps sending through a
 link drop and its return. The host whose link dropped sends only writes
 until ``STATUS`` of the live side shows its side out of the down state,
-because its other requests may get no completion before then. The live
-side's RX is also held idle for the five cycles before the link returns,
-because the model decides the outcome of a request when it is received.
+because its other requests may get no completion before then.
 
 Cycles
 ======
@@ -173,7 +171,9 @@ start while a TLP is open, nullify only with eop), the TX credits of every TLP
 at its first beat, no new TLP more than ``link_down_sop_slack`` cycles after a
 link drop, and that a TLP open at the drop ends nullified unless it ends
 within those cycles. With ``link_up`` driven low in cycle ``n``, a TLP may
-still start or end normally up to cycle ``n + 3``. The credit counters
+still start or end normally up to cycle ``n + 3``. After a short bounce such
+a TLP can still be open when the link returns, and the sink discards it when
+it ends. The credit counters
 check that returns never exceed what was used. The MSI-X sink checks that no
 request is raised in reset or before ``init_done``, and that a request waiting
 for ``ready`` keeps ``valid`` and its vector while the link is up. We assume
@@ -266,9 +266,9 @@ outcome that the specification allows around them.
   inside it. A write it may have refused holds back no later TLP.
 * A request received within four cycles after the far link drops may be
   forwarded and then flushed instead of refused, which looks the same at the
-  ports. One received in the four cycles before a return could be forwarded
-  too, and the model cannot follow that, so the mixed tests send nothing
-  then.
+  ports. One refused in the four cycles before the far link returns may have
+  been forwarded as well, so the model turns it into one that goes either
+  way when the link returns.
 * A request of a host whose own side may still be in its down state (the
   same window, for its own link) may get no completion. The model accepts a
   correct completion or none for reads and atomics through a window and for
