@@ -176,7 +176,8 @@ a TLP can still be open when the link returns, and the sink discards it when
 it ends. The credit counters
 check that returns never exceed what was used. The MSI-X sink checks that no
 request is raised in reset or before ``init_done``, and that a request waiting
-for ``ready`` keeps ``valid`` and its vector while the link is up. We assume
+for ``ready`` keeps ``valid`` and its vector while the link is up, except in
+the four cycles after a drop, when the side may be entering its down state. We assume
 that flow control starts again from the initial limits at every link up, as on a PCIe link, and
 that a nullified TLP has consumed its credits.
 
