@@ -318,7 +318,8 @@ class AtomicModel:
         """An AtomicOp sent on `side`, which must be the native form of an atomic of the other host."""
         requester = 1 - side
         for request in self.requests[requester]:
-            if request.issued or request.terminal_cause == "peer down" or Mode.NATIVE not in request.modes | {self.mode_now(request)}:
+            if (request.issued or request.terminal_cause == "peer down"
+                    or Mode.NATIVE not in request.modes | {self.mode_now(request)}):
                 continue
             expected = self.native_tlp(request, side)
             problem = _differs(expected, tlp, ("fmt", "typ", "tc", "attr", "td", "ep", "length", "req_id", "first_be",
@@ -349,7 +350,8 @@ class AtomicModel:
         requester = 1 - side
         chosen = None
         for request in self.requests[requester]:
-            if request.issued or request.terminal_cause == "peer down" or Mode.EMULATED not in request.modes | {self.mode_now(request)}:
+            if (request.issued or request.terminal_cause == "peer down"
+                    or Mode.EMULATED not in request.modes | {self.mode_now(request)}):
                 continue
             if _differs(self.read_tlp(request, side), tlp, ("fmt", "typ", "tc", "attr", "ep", "td", "length",
                                                               "req_id", "first_be", "last_be", "addr")) is None:

@@ -274,6 +274,8 @@ class ShortFarLinkDrop(LinkDropBase):
             ok = await self.env.engine.wait_until(lambda: self.env.ctl["a"].rx_idle_now(), 2000)
             assert ok, "RX A never went idle"
             await self.cycles(40)
+
+            # short drop, then the held traffic is let go
             ctl_b.set_link(0)
             await self.cycles(bounce)
             ctl_b.set_link(1)
@@ -284,6 +286,7 @@ class ShortFarLinkDrop(LinkDropBase):
             ctl_b.set_tx_credits(init=default_credits)
             ok = await self.env.engine.wait_until(lambda: catcher.all_done(reads), 2000)
             assert ok, f"{bounce}-cycle drop: reads {[tag for tag in reads if not catcher.done(tag)]} never ended"
+
             # with credit held, the first write and read may have left before the drop
             sent = 1 if hold == "credit" else 0
             statuses = {tag: catcher.status(tag) for tag in reads[sent:]}
@@ -291,7 +294,8 @@ class ShortFarLinkDrop(LinkDropBase):
             assert all(status == CPL_CA for status in statuses.values()), f"{name}: queued reads ended with {statuses}"
             await self.cycles(200)
             landed = [index for index in range(sent, 4)
-                      if memory[0x1000 + 0x100 * index:0x1100 + 0x100 * index] != before[0x100 * index:0x100 * (index + 1)]]
+                      if memory[0x1000 + 0x100 * index:0x1100 + 0x100 * index]
+                      != before[0x100 * index:0x100 * (index + 1)]]
             assert not landed, f"{name}: queued writes {landed} landed"
             shadow[0x1000:0x2000] = memory[0x1000:0x2000]
 
