@@ -523,3 +523,14 @@ def test_write_just_before_far_link_return(model, forwarded):
     if forwarded:
         model.tx(1, write.copy(fmt=0b011, addr=0x8_0000_0000, req_id=0x0200), cycle=105)
     assert model.finish(700) == []
+
+
+def test_credit_returns_start_again_from_zero_at_reset(model):
+    """The credit-return outputs stay at zero in reset, so the credits of TLPs received before a
+    reset are never owed after it."""
+    model.rx(0, mem_write(0x4000_0000, bytes(64), HOST_A), BAR_WINDOWS, cycle=1)
+    model.rx(0, mem_read(0x4000_0100, 64, HOST_A, tag=2), BAR_WINDOWS, cycle=2)
+    assert model.expected_credits(0) == {"ph": 1, "pd": 4, "nph": 1, "npd": 0}
+    model.reset(cycle=10)
+    assert model.expected_credits(0) == {"ph": 0, "pd": 0, "nph": 0, "npd": 0}
+    assert model.finish(20) == []
