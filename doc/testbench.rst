@@ -171,15 +171,15 @@ start while a TLP is open, nullify only with eop), the TX credits of every TLP
 at its first beat, no new TLP more than ``link_down_sop_slack`` cycles after a
 link drop, and that a TLP open at the drop ends nullified unless it ends
 within those cycles. With ``link_up`` driven low in cycle ``n``, a TLP may
-still start or end normally up to cycle ``n + 3``. After a short bounce such
-a TLP can still be open when the link returns, and the sink discards it when
-it ends. The credit counters
-check that returns never exceed what was used. The MSI-X sink checks that no
-request is raised in reset or before ``init_done``, and that a request waiting
-for ``ready`` keeps ``valid`` and its vector while the link is up, except in
-the four cycles after a drop, when the side may be entering its down state. We assume
-that flow control starts again from the initial limits at every link up, as on a PCIe link, and
-that a nullified TLP has consumed its credits.
+still start or end normally up to cycle ``n + 3``. After a short bounce such a
+TLP can still be open when the link returns, and the sink discards it when it
+ends. The credit counters check that returns never exceed what was used. The
+MSI-X sink checks that no request is raised in reset or before ``init_done``,
+and that a request waiting for ``ready`` keeps ``valid`` and its vector while
+the link is up, except in the four cycles after a drop, when the side may be
+entering its down state. We assume that flow control starts again from the
+initial limits at every link up, as on a PCIe link, and that a nullified TLP
+has consumed its credits.
 
 Hosts
 =====
