@@ -270,9 +270,9 @@ While ``ctlX_edy_cfg_link_up`` is low the controller must keep
 ``ctlX_edy_tx_ready`` high and discard what it receives. The bridge starts no
 new TLP toward a side whose link is down and ends an open one with
 ``nullify``. Because ``link_up`` passes through registers first, this holds
-from the third cycle after ``link_up`` falls. In the three cycles before, a TLP
-may still start, or an open one end without ``nullify``, and the controller
-discards both.
+from the fourth cycle after the cycle in which ``link_up`` falls, and an open
+TLP has ended by then. In the three cycles before, a TLP may still start, or
+an open one end without ``nullify``, and the controller discards both.
 
 MSI-X
 -----

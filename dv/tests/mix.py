@@ -63,7 +63,7 @@ class MixBase(AtomicBase):
         self.records = []
         self.pool = {side: list(TAGS) for side in SIDES}
         self.open_since = None
-        self.paused = False
+        self.silent = set()
         self.memory_exact = True
         self.counts = {}
 
@@ -101,10 +101,11 @@ class MixBase(AtomicBase):
         return self.bar(side, 2) + OFFSET_OF[place] + offset
 
     def one_operation(self, side):
-        if not self.env.ctl[side].link_target:
-            side = FAR[side]
         names = list(self.weights)
         what = self.rng.choices(names, [self.weights[name] for name in names])[0]
+        # only writes come from a host whose side may still be in its down state
+        if side in self.silent and (what != "write" or not self.env.ctl[side].link_target):
+            side = FAR[side]
         if what != "write" and what != "bad" and not self.pool[side]:
             what = "write"
         getattr(self, f"op_{what}")(side)
@@ -264,25 +265,22 @@ class MixBase(AtomicBase):
 
     # Link events
     async def bounce(self, side, down_cycles):
-        """Drop the link of `side` for `down_cycles`. Requests not yet answered, and those sent
-        while it is down, may end either way the specification allows."""
+        """Drop the link of `side` for `down_cycles` while the other host keeps sending. Requests
+        not yet answered, and those sent until the side is back, may end either way the
+        specification allows."""
         live = FAR[side]
         self.open_since = self.cycle
         for request in self.records:
             if not self.settled(request):
                 request.exposed = True
         self.memory_exact = False
+        self.silent.add(side)
         self.env.ctl[side].set_link(0)
         self.log.info("link %s down in cycle %d for %d cycles", side, self.cycle + 1, down_cycles)
         await self.cycles(down_cycles)
-
-        # The model sees neither the pipeline delay of the link state nor the end of the flush, so no
-        # TLP arrives near the return
-        self.paused = True
-        ok = await self.env.engine.wait_until(lambda: self.env.ctl[live].rx_idle_now(), 20000)
-        assert ok, f"RX {live} never went idle while link {side} was down"
-        await self.cycles(32)
         self.env.ctl[side].set_link(1)
+
+        # a host's requests may go unanswered until its side has left the down state
         for _ in range(100):
             status = await self.reg_read(live, REG_STATUS)
             if status & (STATUS_FAR_UP | STATUS_FAR_DOWN) == STATUS_FAR_UP:
@@ -290,7 +288,7 @@ class MixBase(AtomicBase):
             await self.cycles(20)
         else:
             raise AssertionError(f"side {side} stayed in its down state (STATUS of {live} {status:#x})")
-        self.paused = False
+        self.silent.discard(side)
         self.open_since = None
 
     def settled(self, request):
@@ -361,8 +359,6 @@ class MixBase(AtomicBase):
         for index in range(operations):
             if link_at is not None and index == link_at[0]:
                 bounce = cocotb.start_soon(self.bounce(*link_at[1:]))
-            while self.paused:
-                await self.cycles(1)
             self.one_operation(self.rng.choice(SIDES))
             if self.rng.random() < gap:
                 await self.cycles(self.rng.randrange(1, 6))
