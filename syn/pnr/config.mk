@@ -23,5 +23,9 @@ export GDS_ALLOW_EMPTY = fakeram.*
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = 0.65
 
+# Hooks of the flow
+PNR_CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export POST_CTS_TCL = $(PNR_CONFIG_DIR)/hold.tcl
+
 # The reset is timed from placement on, once its buffer tree exists
 export RESET_TREE_BUILT = 1
