@@ -65,8 +65,10 @@ below). A header that finds the queue and the head register empty is loaded into
 register directly. A crossing write that arrives at the unit in cycle *t* is therefore offered to
 the egress, header and first row, in cycle *t* + 2.
 
-Each TLP's last row carries a flag, and a small end queue keeps, per TLP whose rows are all
-written, whether it ended bad and its data credits. ``row_tlp_done`` and ``row_tlp_bad`` show the
+Each TLP's last row carries a flag. The flag is a side bit of the row's queue entry, kept in a
+flop array beside the banks, and it travels with the row through the output FIFO, so the egress
+reads ``row_last`` from flops together with the row. A small end queue keeps, per TLP whose rows
+are all written, whether it ended bad and its data credits. ``row_tlp_done`` and ``row_tlp_bad`` show the
 head of that end queue, which is the TLP at the front of the row stream. A crossing TLP that ends
 bad still goes out whole, and the egress nullifies it.
 
@@ -110,8 +112,12 @@ an atomic take in the same cycle gets 43. In the next cycle ``oq_seq_count`` is 
 The steps of a cycle are registered before they are counted, and the outputs pick a look-ahead
 value of the counter (``edy_oq_counter``, the count minus one to plus five), so no carry chain
 lies between the take and the count. Only the low byte is added in a cycle. The upper bits keep
-their neighbours plus and minus one in registers, built as a prefix AND of the bits below, and
-take one of them when the low byte wraps.
+their neighbours plus and minus one in registers and take one of them when the low byte wraps.
+After a wrap up, the old count becomes the lower neighbour, and after a wrap down the old count
+becomes the upper one, so the neighbour that can be needed next is exact at once. The far
+neighbour is stepped again in a three-stage pipeline, one byte per stage, and loaded once the
+count has stood still for three cycles. It is needed only when the low byte has come most of the
+way round, at least 80 cycles later.
 Every consumer takes its stamp at least one cycle after the item that must follow the write
 arrived, so a completion that translation delivers behind a write in the same beat is still
 stamped after it.
@@ -173,15 +179,43 @@ far side is down can repeat, but every one of those writes is flushed, and the e
 Timing
 ------
 
-Synthesis of ``edy_ord_queue`` alone at the slow corner meets 1.876 ns with 8 ps to spare by the
-layout estimate, and misses it by 367 ps with ideal clocks before repair (239 ps before the
-sequence numbers moved to the enqueue, with a counter path then the worst). That path is a fanout
-one, not a deep one. The steering register's flag for a crossing write that ends in slot 0 picks
-the end lane and enables the writes of the 64-entry end queue of the crossing FIFO, and it is left
-unbuffered before repair. Runs of the same logic place the worst such net differently (the
-select of the request data into the local non-posted queue came out at -357 ps in one), so the
-figure moves by about 100 ps from run to run. The counters no longer limit the unit, because
-their upper bits now step through a prefix AND.
+Synthesis of ``edy_ord_queue`` alone (``make synth SYNTH_TOP=edy_ord_queue``, slow corner,
+1.876 ns) gives 194,948 cells, of which 47,380 are registers, and 32 RAM macros. The layout
+estimate meets the clock with 12 ps to spare. With ideal clocks and before repair, 142 endpoints
+miss it, the worst flop-to-flop path by 249 ps and the worst path from a unit input by 130 ps.
+The unit constraints give every port 30% of the period, as for the controller ports, but every
+input of this unit is driven from flops of translation, the egress, the request path, the local
+completer or the error unit, so the input paths have about 400 ps more in the whole design. Runs
+of nearly the same logic differ by up to about 300 ps in these figures, because the worst paths
+are nets with tens of loads that nothing buffers before repair.
+
+The worst path classes had structural causes, and the RTL now avoids each of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path class
+     - Cause
+     - Change
+   * - end queue writes (-367 ps)
+     - a slot flag of the steering register picked the lanes and drove 64 entry enables
+     - lane pushes and end entries laned and registered in the steering stage
+   * - front row flags to the egress and the credit return
+     - a 384-way read of the flag array by the head pointer
+     - the flag is a side bit of the row entry, read with the RAM read, and leaves from the
+       output flops
+   * - counter neighbours
+     - synthesis maps a 24-bit step to a ripple chain whatever its form
+     - far neighbour stepped in a three-stage pipeline
+   * - bank and output FIFO pointers
+     - late pushes and pops ahead of pointer adds and wide selects
+     - bank lane and row from the pointer registers, pointer and count picked from tables, wide
+       data selects on registers of their own
+   * - crossing header numbers
+     - picks of the counter's look-ahead values drove the header writes
+     - numbers picked a cycle ahead and registered
+
+Before these changes the same run missed the clock by 367 ps with 719 failing endpoints.
 
 Primitives
 ----------
@@ -190,7 +224,7 @@ Primitives
 Module              Use
 ==================  ==========================================================================
 ``edy_ram_sp``      One-port RAM, read data in the cycle after a read access only
-``edy_bank_queue``  Queue in four one-port banks, several writes and reads per cycle
+``edy_bank_queue``  Queue in four one-port banks, several writes and reads per cycle, side bits
 ``edy_fifo``        Flop FIFO, first-word fall-through
 ==================  ==========================================================================
 

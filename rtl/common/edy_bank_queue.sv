@@ -1,7 +1,8 @@
 // Queue in four one-port RAM banks, entry p in bank p mod 4, taking up to
-// N_WRITE entries and handing out up to N_READ entries per cycle. Writes always
-// win a bank; reads prefetch published entries in order into a small flop
-// output FIFO. Pushed entries stay invisible until published, and a discard
+// N_WRITE entries and handing out up to N_READ entries per cycle. Every entry
+// carries SIDE_W side bits in flops beside the banks. Writes always win a
+// bank; reads prefetch published entries in order into a small flop output
+// FIFO. Pushed entries stay invisible until published, and a discard
 // drops every unpublished entry before this cycle's pushes. When the reader
 // has caught up, entries published in the cycle they are pushed also go
 // straight into the output FIFO and skip the RAM read.
@@ -11,22 +12,25 @@ module edy_bank_queue #(
     parameter int unsigned N_WRITE = 2,
     parameter int unsigned N_READ = 1,
     parameter int unsigned OUT_DEPTH = 4,
+    parameter int unsigned SIDE_W = 1,
     localparam int unsigned PTR_W = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          queue_discard,
-    input  logic                          queue_discard_next,
-    input  logic [N_WRITE-1:0]            queue_push,
-    input  logic [N_WRITE-1:0][WIDTH-1:0] queue_wdata,
-    input  logic [COUNT_W-1:0]            queue_publish,
-    input  logic [ N_READ-1:0]            queue_pop,
-    output logic [ N_READ-1:0]            queue_valid,
-    output logic [ N_READ-1:0][WIDTH-1:0] queue_rdata,
-    output logic [COUNT_W-1:0]            queue_count,
-    output logic [  PTR_W-1:0]            queue_write_ptr,
-    output logic [  PTR_W-1:0]            queue_head_ptr
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           queue_discard,
+    input  logic                           queue_discard_next,
+    input  logic [N_WRITE-1:0]             queue_push,
+    input  logic [N_WRITE-1:0][ WIDTH-1:0] queue_wdata,
+    input  logic [N_WRITE-1:0][SIDE_W-1:0] queue_wside,
+    input  logic [COUNT_W-1:0]             queue_publish,
+    input  logic [ N_READ-1:0]             queue_pop,
+    output logic [ N_READ-1:0]             queue_valid,
+    output logic [ N_READ-1:0][ WIDTH-1:0] queue_rdata,
+    output logic [ N_READ-1:0][SIDE_W-1:0] queue_rside,
+    output logic [COUNT_W-1:0]             queue_count,
+    output logic [  PTR_W-1:0]             queue_write_ptr,
+    output logic [  PTR_W-1:0]             queue_head_ptr
 );
 
   localparam int unsigned N_BANK = 4;
@@ -40,6 +44,9 @@ module edy_bank_queue #(
 
   if (DEPTH % N_BANK != 0 || DEPTH < 2 * N_BANK) begin : g_depth_check
     $error("edy_bank_queue needs DEPTH a multiple of four and at least eight");
+  end
+  if (DEPTH % 16 != 0 || DEPTH < 32) begin : g_side_check
+    $error("edy_bank_queue needs DEPTH a multiple of 16 and at least 32 for its side bits");
   end
   if (N_WRITE > N_BANK || N_READ > 2 ||
       OUT_DEPTH < 2 * N_READ + 1 || OUT_DEPTH < N_WRITE) begin : g_port_check
@@ -101,11 +108,13 @@ module edy_bank_queue #(
   logic [OUT_COUNT_W-1:0]                  inflight_count;
 
   logic [      WIDTH-1:0]                  out_mem         [OUT_DEPTH];
+  logic [     SIDE_W-1:0]                  out_side        [OUT_DEPTH];
   logic [  OUT_PTR_W-1:0]                  out_write_q;
   logic [  OUT_PTR_W-1:0]                  out_read_q;
   logic [OUT_COUNT_W-1:0]                  out_count_q;
   logic [     N_FILL-1:0]                  fill_lane;
   logic [     N_FILL-1:0][      WIDTH-1:0] fill_data;
+  logic [     N_FILL-1:0][     SIDE_W-1:0] fill_side;
   logic [OUT_COUNT_W-1:0]                  fill_count;
 
   // Push positions. The write pointer register already holds the base after
@@ -149,18 +158,37 @@ module edy_bank_queue #(
     end
   end
 
+  // The wide data steering takes the low write pointer bits from a register
+  // of its own, which holds their complement so that synthesis does not
+  // merge it into write_ptr_q, because it drives every data bit of the banks
+  logic [1:0] write_lane_n_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_lane_n_q <= '1;
+    end else begin
+      write_lane_n_q <= ~write_ptr_next[1:0];
+    end
+  end
+
   // Bank writes, also for entries that take the bypass, to keep the bypass
-  // decision off the RAM address path
+  // decision off the RAM address path. Lane i goes to bank (base + i) mod 4,
+  // so each bank's lane and address follow from the write pointer alone and
+  // the late pushes only enable the writes.
   always_comb begin
+    logic [BANK_ADDR_W-1:0] row_addr;
+    logic [BANK_ADDR_W-1:0] row_addr_next;
+    row_addr = BANK_ADDR_W'(write_base >> 2);
+    row_addr_next = (row_addr == BANK_ADDR_W'(BANK_DEPTH - 1)) ? '0 : row_addr + 1'b1;
     bank_write = '0;
     bank_write_addr = '0;
     bank_wdata = '0;
-    for (int i = 0; i < N_WRITE; i++) begin
-      if (queue_push[i]) begin
-        bank_write[push_pos[i][1:0]] = 1'b1;
-        bank_write_addr[push_pos[i][1:0]] = BANK_ADDR_W'(push_pos[i] >> 2);
-        bank_wdata[push_pos[i][1:0]] = queue_wdata[i];
+    for (int b = 0; b < N_BANK; b++) begin
+      for (int i = 0; i < N_WRITE; i++) begin
+        if (2'(b) - write_base[1:0] == 2'(i)) bank_write[b] = queue_push[i];
+        if (2'(b) + write_lane_n_q == 2'(i) - 2'd1) bank_wdata[b] = queue_wdata[i];
       end
+      bank_write_addr[b] = (2'(b) < write_base[1:0]) ? row_addr_next : row_addr;
     end
   end
 
@@ -190,14 +218,19 @@ module edy_bank_queue #(
 
   assign read_issue = issue_by_pushes[FILL_COUNT_W'(push_count)];
 
+  // Each bank's read lane and row follow from the read pointer alone, as on
+  // the write side, so the late issue only enables the read
   always_comb begin
+    logic [BANK_ADDR_W-1:0] row_addr;
+    logic [BANK_ADDR_W-1:0] row_addr_next;
+    row_addr = BANK_ADDR_W'(read_ptr_q >> 2);
+    row_addr_next = (row_addr == BANK_ADDR_W'(BANK_DEPTH - 1)) ? '0 : row_addr + 1'b1;
     bank_read = '0;
-    bank_read_addr = '0;
-    for (int j = 0; j < N_READ; j++) begin
-      if (read_issue[j]) begin
-        bank_read[read_pos[j][1:0]] = 1'b1;
-        bank_read_addr[read_pos[j][1:0]] = BANK_ADDR_W'(read_pos[j] >> 2);
+    for (int b = 0; b < N_BANK; b++) begin
+      for (int j = 0; j < N_READ; j++) begin
+        if (2'(b) - read_ptr_q[1:0] == 2'(j)) bank_read[b] = read_issue[j];
       end
+      bank_read_addr[b] = (2'(b) < read_ptr_q[1:0]) ? row_addr_next : row_addr;
     end
   end
 
@@ -215,6 +248,79 @@ module edy_bank_queue #(
     );
   end
 
+  // Side bits, one flop array by queue position beside the banks. A push
+  // writes them at once, by bank like the RAM: each bank's lane and row come
+  // from the write pointer alone, and the push only enables the write. A read
+  // takes them in the cycle it is issued, through the 16-entry group of the
+  // read pointer and the group after it, and they travel with the read. No
+  // read is issued for an entry in the cycle it is pushed, so a read never
+  // meets a write.
+  localparam int unsigned SIDE_GROUP_W = 4;
+  localparam int unsigned SIDE_GROUP = 1 << SIDE_GROUP_W;
+  localparam int unsigned N_SIDE_GROUP = DEPTH / SIDE_GROUP;
+
+  logic [DEPTH-1:0][SIDE_W-1:0] side_mem;
+  logic [N_READ-1:0][SIDE_W-1:0] side_read;
+  logic [N_READ-1:0][SIDE_W-1:0] inflight_side_q;
+  logic [N_BANK-1:0][SIDE_W-1:0] bank_wside;
+  logic [N_BANK-1:0][BANK_DEPTH-1:0] bank_row_hot;
+
+  always_comb begin
+    logic [BANK_DEPTH-1:0] row_hot;
+    row_hot = BANK_DEPTH'(1) << write_base[PTR_W-1:2];
+    bank_wside = '0;
+    for (int b = 0; b < N_BANK; b++) begin
+      for (int i = 0; i < N_WRITE; i++) begin
+        if (2'(b) - write_base[1:0] == 2'(i)) bank_wside[b] = queue_wside[i];
+      end
+      bank_row_hot[b] = (2'(b) < write_base[1:0]) ?
+          {row_hot[BANK_DEPTH-2:0], row_hot[BANK_DEPTH-1]} : row_hot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < DEPTH; p++) begin
+      if (bank_write[p%N_BANK] && bank_row_hot[p%N_BANK][p/N_BANK]) begin
+        side_mem[p] <= bank_wside[p%N_BANK];
+      end
+    end
+  end
+
+  always_comb begin
+    logic [N_SIDE_GROUP-1:0]             group_hot;
+    logic [N_SIDE_GROUP-1:0]             group_next_hot;
+    logic [2*SIDE_GROUP-1:0][SIDE_W-1:0] window;
+    group_hot = N_SIDE_GROUP'(1) << read_ptr_q[PTR_W-1:SIDE_GROUP_W];
+    group_next_hot = {group_hot[N_SIDE_GROUP-2:0], group_hot[N_SIDE_GROUP-1]};
+    window = '0;
+    for (int g = 0; g < N_SIDE_GROUP; g++) begin
+      for (int e = 0; e < SIDE_GROUP; e++) begin
+        window[e] |= side_mem[g*SIDE_GROUP+e] & {SIDE_W{group_hot[g]}};
+        window[SIDE_GROUP+e] |= side_mem[g*SIDE_GROUP+e] & {SIDE_W{group_next_hot[g]}};
+      end
+    end
+    for (int j = 0; j < N_READ; j++) begin
+      side_read[j] = window[(SIDE_GROUP_W+1)'(read_ptr_q[SIDE_GROUP_W-1:0])+(SIDE_GROUP_W+1)'(j)];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    inflight_side_q <= side_read;
+  end
+
+  // The fill data select has a flop of its own, because it drives every bit
+  // of the fill lanes. It holds the complement of any read in flight, so
+  // that synthesis does not merge it into inflight_q.
+  logic read_idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_idle_q <= 1'b1;
+    end else begin
+      read_idle_q <= read_issue == '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q <= '0;
@@ -230,16 +336,27 @@ module edy_bank_queue #(
   // Output FIFO fill from returning reads or the bypass
   always_comb begin
     fill_lane = '0;
-    fill_data = '0;
     if (inflight_q != '0) begin
       for (int j = 0; j < N_READ; j++) begin
         fill_lane[j] = inflight_q[j];
-        fill_data[j] = bank_rdata[inflight_bank_q[j]];
       end
     end else begin
       for (int i = 0; i < N_WRITE; i++) begin
         fill_lane[i] = bypass_lane[i];
-        fill_data[i] = queue_wdata[i];
+      end
+    end
+  end
+
+  always_comb begin
+    fill_data = '0;
+    fill_side = '0;
+    for (int f = 0; f < N_FILL; f++) begin
+      if (f < N_READ && !read_idle_q) begin
+        fill_data[f] = bank_rdata[inflight_bank_q[f]];
+        fill_side[f] = inflight_side_q[f];
+      end else if (f < N_WRITE) begin
+        fill_data[f] = queue_wdata[f];
+        fill_side[f] = queue_wside[f];
       end
     end
   end
@@ -249,10 +366,33 @@ module edy_bank_queue #(
   always_ff @(posedge clk) begin
     for (int f = 0; f < N_FILL; f++) begin
       if (fill_lane[f]) begin
-        out_mem[out_add(out_write_q, OUT_COUNT_W'(f))] <= fill_data[f];
+        out_mem[out_add(out_write_q, OUT_COUNT_W'(f))]  <= fill_data[f];
+        out_side[out_add(out_write_q, OUT_COUNT_W'(f))] <= fill_side[f];
       end
     end
   end
+
+  // Output FIFO pointer and count for every fill and pop count, so the late
+  // publish and pop only pick one
+  // The tables have a power-of-two number of rows, so every index is defined
+  localparam int unsigned N_FILL_ROW = 1 << OUT_COUNT_W;
+  localparam int unsigned POP_W = $clog2(N_READ + 1);
+  localparam int unsigned N_POP_ROW = 1 << POP_W;
+
+  logic [N_FILL_ROW-1:0][OUT_PTR_W-1:0]                  out_write_after;
+  logic [N_FILL_ROW-1:0][N_POP_ROW-1:0][OUT_COUNT_W-1:0] out_count_after;
+  logic [     POP_W-1:0]                                 pop_pick;
+
+  always_comb begin
+    for (int f = 0; f < N_FILL_ROW; f++) begin
+      out_write_after[f] = (f <= N_FILL) ? out_add(out_write_q, OUT_COUNT_W'(f)) : out_write_q;
+      for (int p = 0; p < N_POP_ROW; p++) begin
+        out_count_after[f][p] = out_count_q + OUT_COUNT_W'(f) - OUT_COUNT_W'(p);
+      end
+    end
+  end
+
+  assign pop_pick = POP_W'(pop_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,9 +400,9 @@ module edy_bank_queue #(
       out_read_q  <= '0;
       out_count_q <= '0;
     end else begin
-      out_write_q <= out_add(out_write_q, fill_count);
+      out_write_q <= out_write_after[fill_count];
       out_read_q  <= out_add(out_read_q, OUT_COUNT_W'(pop_count));
-      out_count_q <= out_count_q + fill_count - OUT_COUNT_W'(pop_count);
+      out_count_q <= out_count_after[fill_count][pop_pick];
     end
   end
 
@@ -271,9 +411,14 @@ module edy_bank_queue #(
     for (int j = 0; j < N_READ; j++) begin
       queue_valid[j] = out_count_q > OUT_COUNT_W'(j);
       queue_rdata[j] = '0;
+      queue_rside[j] = '0;
       for (int e = 0; e < OUT_DEPTH; e++) begin
-        queue_rdata[j] |= out_mem[e] &
-            {WIDTH{out_add(out_read_q, OUT_COUNT_W'(j)) == OUT_PTR_W'(e)}};
+        queue_rdata[j] |= out_mem[e] & {WIDTH{out_add(
+            out_read_q, OUT_COUNT_W'(j)
+        ) == OUT_PTR_W'(e)}};
+        queue_rside[j] |= out_side[e] & {SIDE_W{out_add(
+            out_read_q, OUT_COUNT_W'(j)
+        ) == OUT_PTR_W'(e)}};
       end
     end
   end

@@ -1,5 +1,5 @@
 // Sequence counter that moves by up to three up or one down per cycle. Only
-// the low byte is added within the cycle; the upper part keeps its neighbours
+// the low byte is added within the cycle. The upper part keeps its neighbours
 // +1 and -1 in registers and takes one of them on a carry or borrow, so no
 // 32-bit carry chain lies between the step inputs and the count or its
 // look-ahead outputs.
@@ -20,38 +20,16 @@ module edy_oq_counter
     output seq_t       count_plus_three,
     output seq_t       count_plus_four,
     output seq_t       count_plus_five,
+    output seq_t       count_plus_six,
     output seq_t       count_minus_one
 );
 
   localparam int unsigned HIGH_W = SEQ_W - LOW_W;
 
-  // Step of the upper part by one. The carry into each bit is a prefix AND
-  // of the bits below it, built in log2(HIGH_W) levels, because a plain
-  // increment is mapped to a ripple chain.
-  function automatic logic [HIGH_W-1:0] high_step(input logic [HIGH_W-1:0] value, input logic down);
-    logic [HIGH_W-1:0] bits;
-    logic [HIGH_W-1:0] ones_below;
-    logic [HIGH_W-1:0] level_in;
-    bits = down ? ~value : value;
-    ones_below = bits;
-    for (int span = 1; span < HIGH_W; span = span * 2) begin
-      level_in = ones_below;
-      for (int i = span; i < HIGH_W; i++) ones_below[i] = level_in[i] & level_in[i-span];
-    end
-    bits = bits ^ {ones_below[HIGH_W-2:0], 1'b1};
-    return down ? ~bits : bits;
-  endfunction
-
   logic [ LOW_W-1:0] low_q;
   logic [HIGH_W-1:0] high_q;
   logic [HIGH_W-1:0] high_up_q;
   logic [HIGH_W-1:0] high_down_q;
-  logic [HIGH_W-1:0] up_step_q;
-  logic [HIGH_W-1:0] down_step_q;
-  logic [HIGH_W-1:0] up_last_q;
-  logic [HIGH_W-1:0] down_last_q;
-  logic              carry_last_q;
-  logic              borrow_last_q;
   logic [ LOW_W-1:0] low_next;
   logic              low_bottom;
   logic              next_top;
@@ -71,6 +49,7 @@ module edy_oq_counter
   logic [   LOW_W:0] low_three;
   logic [   LOW_W:0] low_four;
   logic [   LOW_W:0] low_five;
+  logic [   LOW_W:0] low_six;
 
   // Low byte and its wrap. The wrap of a cycle is decided a cycle ahead from
   // the caller's next step, which must be the step it registers into
@@ -109,25 +88,49 @@ module edy_oq_counter
     end
   end
 
-  // Neighbour steps, added every cycle from the registers alone so that the
-  // late carry and borrow only pick finished values. A step is one cycle
-  // behind its neighbour, which matters only right after a wrap the other
-  // way, and then the neighbour's value of the cycle before is the answer.
+  // Neighbours of the upper part
+  // A carry makes the old +1 neighbour the count and the old count the -1
+  // neighbour, and a borrow the other way round, so both neighbours that can
+  // be needed next are exact at once. The far neighbour is only needed once
+  // the low byte has come most of the way round, at least 80 cycles later, so
+  // we step it in a pipeline of one byte per stage and load it once that has
+  // run through with the count unchanged. A single 24-bit step would be
+  // mapped to a ripple chain longer than the clock.
+  localparam int unsigned CHUNK_W = 8;
+  localparam int unsigned N_CHUNK = (HIGH_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int unsigned PIPE_W = N_CHUNK * CHUNK_W;
+
+  logic [N_CHUNK-1:0][PIPE_W-1:0] up_pipe_q;
+  logic [N_CHUNK-1:0][PIPE_W-1:0] down_pipe_q;
+  logic [N_CHUNK-1:0]             up_carry_q;
+  logic [N_CHUNK-1:0]             down_borrow_q;
+  logic [N_CHUNK-1:0]             changed_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      up_step_q <= HIGH_W'(2);
-      down_step_q <= HIGH_W'(-2);
-      up_last_q <= HIGH_W'(1);
-      down_last_q <= '1;
-      carry_last_q <= 1'b0;
-      borrow_last_q <= 1'b0;
+      up_pipe_q <= '0;
+      down_pipe_q <= '0;
+      up_carry_q <= '0;
+      down_borrow_q <= '0;
+      changed_q <= '1;
     end else begin
-      up_step_q <= high_step(high_up_q, 1'b0);
-      down_step_q <= high_step(high_down_q, 1'b1);
-      up_last_q <= high_up_q;
-      down_last_q <= high_down_q;
-      carry_last_q <= carry;
-      borrow_last_q <= borrow;
+      for (int c = 0; c < N_CHUNK; c++) begin
+        logic [PIPE_W-1:0] up_in;
+        logic [PIPE_W-1:0] down_in;
+        logic              carry_in;
+        logic              borrow_in;
+        up_in = (c == 0) ? PIPE_W'(high_q) : up_pipe_q[c-1];
+        down_in = (c == 0) ? PIPE_W'(high_q) : down_pipe_q[c-1];
+        carry_in = (c == 0) || up_carry_q[c-1];
+        borrow_in = (c == 0) || down_borrow_q[c-1];
+        up_pipe_q[c] <= up_in;
+        down_pipe_q[c] <= down_in;
+        up_pipe_q[c][c*CHUNK_W+:CHUNK_W] <= up_in[c*CHUNK_W+:CHUNK_W] + CHUNK_W'(carry_in);
+        down_pipe_q[c][c*CHUNK_W+:CHUNK_W] <= down_in[c*CHUNK_W+:CHUNK_W] - CHUNK_W'(borrow_in);
+        up_carry_q[c] <= carry_in && (up_in[c*CHUNK_W+:CHUNK_W] == '1);
+        down_borrow_q[c] <= borrow_in && (down_in[c*CHUNK_W+:CHUNK_W] == '0);
+      end
+      changed_q <= {changed_q[N_CHUNK-2:0], carry || borrow};
     end
   end
 
@@ -139,12 +142,13 @@ module edy_oq_counter
       high_down_q <= '1;
     end else if (carry) begin
       high_q <= high_up_q;
-      high_up_q <= borrow_last_q ? up_last_q : up_step_q;
       high_down_q <= high_q;
     end else if (borrow) begin
       high_q <= high_down_q;
       high_up_q <= high_q;
-      high_down_q <= carry_last_q ? down_last_q : down_step_q;
+    end else if (changed_q == '0) begin
+      high_up_q   <= up_pipe_q[N_CHUNK-1][HIGH_W-1:0];
+      high_down_q <= down_pipe_q[N_CHUNK-1][HIGH_W-1:0];
     end
   end
 
@@ -155,12 +159,14 @@ module edy_oq_counter
   assign low_three = {1'b0, low_q} + (LOW_W + 1)'(3);
   assign low_four = {1'b0, low_q} + (LOW_W + 1)'(4);
   assign low_five = {1'b0, low_q} + (LOW_W + 1)'(5);
+  assign low_six = {1'b0, low_q} + (LOW_W + 1)'(6);
   assign count_value = {high_q, low_q};
   assign count_plus_one = {low_one[LOW_W] ? high_up_q : high_q, low_one[LOW_W-1:0]};
   assign count_plus_two = {low_two[LOW_W] ? high_up_q : high_q, low_two[LOW_W-1:0]};
   assign count_plus_three = {low_three[LOW_W] ? high_up_q : high_q, low_three[LOW_W-1:0]};
   assign count_plus_four = {low_four[LOW_W] ? high_up_q : high_q, low_four[LOW_W-1:0]};
   assign count_plus_five = {low_five[LOW_W] ? high_up_q : high_q, low_five[LOW_W-1:0]};
+  assign count_plus_six = {low_six[LOW_W] ? high_up_q : high_q, low_six[LOW_W-1:0]};
   assign count_minus_one = {low_bottom ? high_down_q : high_q, low_q - 1'b1};
 
 endmodule

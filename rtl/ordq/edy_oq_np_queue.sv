@@ -31,6 +31,9 @@ module edy_oq_np_queue
   np_entry_t [           1:0] entry;
   logic                       head_direct;
   logic                       head_free;
+  logic                       head_free_data_q;
+  logic                       head_valid_next;
+  logic      [NP_COUNT_W-1:0] queue_count_next;
   logic      [           1:0] queue_push;
   np_entry_t [           1:0] queue_wdata;
   logic      [NP_COUNT_W-1:0] queue_count;
@@ -39,7 +42,7 @@ module edy_oq_np_queue
   np_entry_t                  queue_rdata;
   logic                       queue_pop;
 
-  logic      [     AGE_W-1:0] age_q        [NP_DEPTH];
+  logic      [     AGE_W-1:0] age_q            [NP_DEPTH];
   logic                       head_valid_q;
   np_req_t                    head_req_q;
   seq_t                       head_stamp_q;
@@ -67,7 +70,7 @@ module edy_oq_np_queue
   assign head_free = !head_valid_q && !queue_busy;
   assign head_direct = np_push[0] && head_free;
   assign queue_push = head_direct ? {1'b0, np_push[1]} : np_push;
-  assign queue_wdata[0] = head_free ? entry[1] : entry[0];
+  assign queue_wdata[0] = head_free_data_q ? entry[1] : entry[0];
   assign queue_wdata[1] = entry[1];
 
   // verilator lint_off PINCONNECTEMPTY
@@ -84,10 +87,12 @@ module edy_oq_np_queue
       .queue_discard_next(1'b0),
       .queue_push(queue_push),
       .queue_wdata(queue_wdata),
+      .queue_wside('0),
       .queue_publish(NP_COUNT_W'($countones(queue_push))),
       .queue_pop(queue_pop),
       .queue_valid(queue_valid),
       .queue_rdata(queue_rdata),
+      .queue_rside(),
       .queue_count(queue_count),
       .queue_write_ptr(),
       .queue_head_ptr()
@@ -95,6 +100,22 @@ module edy_oq_np_queue
   // verilator lint_on PINCONNECTEMPTY
 
   assign queue_busy = (queue_count != '0);
+
+  // The lane 0 data select has a flop of its own, loaded with the next value
+  // of head_free, because it drives every bit of the lane and would otherwise
+  // load the push path
+  assign head_valid_next = queue_pop || head_direct || (head_valid_q && !head_take);
+  assign queue_count_next = queue_count + NP_COUNT_W'($countones(
+      queue_push
+  )) - NP_COUNT_W'(queue_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_free_data_q <= 1'b1;
+    end else begin
+      head_free_data_q <= !head_valid_next && (queue_count_next == '0);
+    end
+  end
 
   // Ages by queue position. The write position is kept one-hot as well, so
   // the late pushes only gate ready-made position selects.

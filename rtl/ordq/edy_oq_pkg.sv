@@ -37,6 +37,23 @@ package edy_oq_pkg;
     logic [255:0]      operand;
   } slot_step_t;
 
+  // Queue write lanes of a cycle, slot 0 first, registered with the steps so
+  // that the write enables do not hang off the lane selects of the data. The
+  // end queue entries are narrow, so their data is laned here as well.
+  typedef struct packed {
+    logic [1:0] cross_hdr;
+    logic [1:0] local_hdr;
+    logic [1:0] cross_end;
+    logic [1:0] local_end;
+    logic [1:0] cross_np;
+    logic [1:0] local_np;
+    logic [3:0] cross_row;
+    logic [3:0] local_row;
+    logic [1:0] cross_end_bad;
+    logic [1:0][8:0] cross_end_credits;
+    logic [1:0][8:0] local_end_credits;
+  } lane_push_t;
+
   // Modular stamp compare, as stamps never wrap within the life of an entry.
   // The borrow into the top bit comes from byte compares combined as a
   // look-ahead, because a plain subtract ripples right after the queue read.

@@ -10,7 +10,6 @@ module edy_oq_post_fifo
     parameter int unsigned HDR_W = 64,
     parameter bit CHECK_STAMP = 1'b1,
     localparam int unsigned HDR_DEPTH = PH_ADV,
-    localparam int unsigned ROW_PTR_W = $clog2(POST_ROWS),
     localparam int unsigned ROW_COUNT_W = $clog2(POST_ROWS + 1),
     localparam int unsigned HDR_COUNT_W = $clog2(HDR_DEPTH + 1),
     localparam int unsigned DATA_W = CHECK_STAMP ? HDR_W - SEQ_W : HDR_W
@@ -45,7 +44,6 @@ module edy_oq_post_fifo
     output logic                              fifo_empty
 );
 
-  localparam int unsigned END_PTR_W = $clog2(HDR_DEPTH);
   localparam int unsigned END_COUNT_W = $clog2(HDR_DEPTH + 1);
 
   typedef struct packed {
@@ -57,6 +55,9 @@ module edy_oq_post_fifo
   logic     [      HDR_W-1:0]            hdr_queue_rdata;
   logic                                  head_direct;
   logic                                  head_free;
+  logic                                  head_free_data_q;
+  logic                                  head_valid_next;
+  logic     [HDR_COUNT_W-1:0]            hdr_count_next;
   logic     [            1:0]            hdr_queue_push;
   logic     [            1:0][HDR_W-1:0] hdr_queue_wdata;
   logic     [      HDR_W-1:0]            head_load;
@@ -74,24 +75,12 @@ module edy_oq_post_fifo
   logic     [            1:0]            row_queue_valid;
   row_t     [            1:0]            row_queue_rdata;
   logic     [            1:0]            row_pop;
-  logic     [  ROW_PTR_W-1:0]            row_write_ptr;
-  logic     [  ROW_PTR_W-1:0]            row_head_ptr;
-  logic     [  POST_ROWS-1:0]            row_last_q;
   logic     [            1:0]            row_last;
 
-  tlp_end_t                              end_mem         [HDR_DEPTH];
-  logic     [  END_PTR_W-1:0]            end_read_q;
+  tlp_end_t                              end_mem          [HDR_DEPTH];
   logic     [END_COUNT_W-1:0]            end_count_q;
   tlp_end_t [            1:0]            end_head;
   logic     [            1:0]            end_pop;
-
-  function automatic logic [ROW_PTR_W-1:0] row_ptr_add(input logic [ROW_PTR_W-1:0] ptr,
-                                                       input logic [1:0] amount);
-    logic [ROW_PTR_W:0] sum;
-    sum = {1'b0, ptr} + (ROW_PTR_W + 1)'(amount);
-    return (sum >= (ROW_PTR_W + 1)'(POST_ROWS)) ?
-        ROW_PTR_W'(sum - (ROW_PTR_W + 1)'(POST_ROWS)) : ROW_PTR_W'(sum);
-  endfunction
 
   // Header queue; a header that finds the queue and the head register empty
   // goes straight to the head to keep the cut-through latency at two cycles
@@ -100,7 +89,7 @@ module edy_oq_post_fifo
   assign head_free = !head_valid_q && (hdr_queue_count == '0);
   assign head_direct = fifo_hdr_push[0] && head_free;
   assign hdr_queue_push = head_direct ? {1'b0, fifo_hdr_push[1]} : fifo_hdr_push;
-  assign hdr_queue_wdata[0] = head_free ? fifo_hdr_wdata[1] : fifo_hdr_wdata[0];
+  assign hdr_queue_wdata[0] = head_free_data_q ? fifo_hdr_wdata[1] : fifo_hdr_wdata[0];
   assign hdr_queue_wdata[1] = fifo_hdr_wdata[1];
 
   // verilator lint_off PINCONNECTEMPTY
@@ -117,15 +106,33 @@ module edy_oq_post_fifo
       .queue_discard_next(1'b0),
       .queue_push(hdr_queue_push),
       .queue_wdata(hdr_queue_wdata),
+      .queue_wside('0),
       .queue_publish(HDR_COUNT_W'($countones(hdr_queue_push))),
       .queue_pop(hdr_queue_pop),
       .queue_valid(hdr_queue_valid),
       .queue_rdata(hdr_queue_rdata),
+      .queue_rside(),
       .queue_count(hdr_queue_count),
       .queue_write_ptr(),
       .queue_head_ptr()
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // The lane 0 data select has a flop of its own, loaded with the next value
+  // of head_free, because it drives every bit of the lane and would otherwise
+  // load the push path
+  assign head_valid_next = hdr_queue_pop || head_direct || (head_valid_q && !head_take);
+  assign hdr_count_next = hdr_queue_count + HDR_COUNT_W'($countones(
+      hdr_queue_push
+  )) - HDR_COUNT_W'(hdr_queue_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_free_data_q <= 1'b1;
+    end else begin
+      head_free_data_q <= !head_valid_next && (hdr_count_next == '0);
+    end
+  end
 
   // Head register and its stamp check
   assign head_load = hdr_queue_pop ? hdr_queue_rdata : fifo_hdr_wdata[0];
@@ -163,9 +170,11 @@ module edy_oq_post_fifo
   assign fifo_hdr_rdata = head_data_q;
   assign fifo_hdr_flushed = head_valid_q && fifo_flush;
 
-  // Row buffer
+  // Row buffer. Each row's last flag is a side bit of its entry, so the flags
+  // of the front rows come from the output flops with the rows.
   assign row_pop = fifo_flush ? row_queue_valid : fifo_row_pop;
 
+  // verilator lint_off PINCONNECTEMPTY
   edy_bank_queue #(
       .WIDTH(ROW_W),
       .DEPTH(POST_ROWS),
@@ -179,90 +188,17 @@ module edy_oq_post_fifo
       .queue_discard_next(fifo_row_discard_next),
       .queue_push(fifo_row_push),
       .queue_wdata(fifo_row_wdata),
+      .queue_wside(fifo_row_wlast),
       .queue_publish(fifo_row_publish),
       .queue_pop(row_pop),
       .queue_valid(row_queue_valid),
       .queue_rdata(row_queue_rdata),
+      .queue_rside(row_last),
       .queue_count(row_queue_count),
-      .queue_write_ptr(row_write_ptr),
-      .queue_head_ptr(row_head_ptr)
+      .queue_write_ptr(),
+      .queue_head_ptr()
   );
-
-  // Last-row flags beside the RAM. A flag is written a cycle after its row,
-  // to keep the pointer rewind of a discard off the flag decode, and a read
-  // takes a flag still waiting to be written first.
-  localparam int unsigned FLAG_LOW_W = 4;
-  localparam int unsigned FLAG_LOW_N = 1 << FLAG_LOW_W;
-  localparam int unsigned FLAG_HIGH_N = (POST_ROWS + FLAG_LOW_N - 1) / FLAG_LOW_N;
-
-  logic [3:0]                  flag_push_q;
-  logic [3:0]                  flag_last_q;
-  logic [3:0][  ROW_PTR_W-1:0] flag_pos_q;
-  logic [3:0][ FLAG_LOW_N-1:0] flag_low_hot_q;
-  logic [3:0][FLAG_HIGH_N-1:0] flag_high_hot_q;
-  logic [3:0][  ROW_PTR_W-1:0] flag_pos_next;
-
-  always_comb begin
-    for (int i = 0; i < 4; i++) begin
-      flag_pos_next[i] = row_ptr_add(row_write_ptr, 2'(i));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flag_push_q <= '0;
-      flag_high_hot_q <= '0;
-    end else begin
-      flag_push_q <= fifo_row_push;
-      for (int i = 0; i < 4; i++) begin
-        flag_high_hot_q[i] <= fifo_row_push[i] ?
-            FLAG_HIGH_N'(1) << flag_pos_next[i][ROW_PTR_W-1:FLAG_LOW_W] : '0;
-      end
-    end
-  end
-
-  // Flag positions are also kept split into two one-hot parts, because a
-  // full decode of the registered position drives every flag enable
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < 4; i++) begin
-      flag_pos_q[i] <= flag_pos_next[i];
-      flag_last_q[i] <= fifo_row_wlast[i];
-      flag_low_hot_q[i] <= FLAG_LOW_N'(1) << flag_pos_next[i][FLAG_LOW_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < 4; i++) begin
-      for (int r = 0; r < POST_ROWS; r++) begin
-        if (flag_high_hot_q[i][r/FLAG_LOW_N] && flag_low_hot_q[i][r%FLAG_LOW_N]) begin
-          row_last_q[r] <= flag_last_q[i];
-        end
-      end
-    end
-  end
-
-  // POST_ROWS is not a power of two, so the reads are AND-OR muxes
-  always_comb begin
-    for (int j = 0; j < 2; j++) begin
-      logic [ROW_PTR_W-1:0] read_pos;
-      logic                 pending;
-      logic                 pending_last;
-      read_pos = row_ptr_add(row_head_ptr, 2'(j));
-      row_last[j] = 1'b0;
-      for (int r = 0; r < POST_ROWS; r++) begin
-        row_last[j] |= row_last_q[r] && (read_pos == ROW_PTR_W'(r));
-      end
-      pending = 1'b0;
-      pending_last = 1'b0;
-      for (int i = 0; i < 4; i++) begin
-        if (flag_push_q[i] && flag_pos_q[i] == read_pos) begin
-          pending = 1'b1;
-          pending_last = flag_last_q[i];
-        end
-      end
-      if (pending) row_last[j] = pending_last;
-    end
-  end
+  // verilator lint_on PINCONNECTEMPTY
 
   assign fifo_row_valid = fifo_flush ? 2'b00 : row_queue_valid;
   assign fifo_row_rdata = row_queue_rdata;
@@ -286,14 +222,23 @@ module edy_oq_post_fifo
     end
   end
 
-  assign end_head[0] = end_mem[end_read_q];
-  assign end_head[1] = end_mem[END_PTR_W'(end_read_q+1'b1)];
+  // The read position is kept one-hot as well, so the heads are AND-OR
+  // selects of the entries with no pointer decode in front
+  logic [HDR_DEPTH-1:0] end_read_hot_q;
+
+  always_comb begin
+    end_head = '0;
+    for (int e = 0; e < HDR_DEPTH; e++) begin
+      end_head[0] |= end_mem[e] & {$bits(tlp_end_t) {end_read_hot_q[e]}};
+      end_head[1] |= end_mem[(e+1)%HDR_DEPTH] & {$bits(tlp_end_t) {end_read_hot_q[e]}};
+    end
+  end
   assign end_pop = row_pop & row_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_write_hot_q <= HDR_DEPTH'(1);
-      end_read_q <= '0;
+      end_read_hot_q <= HDR_DEPTH'(1);
       end_count_q <= '0;
     end else begin
       if (fifo_end_push == 2'b11) begin
@@ -301,7 +246,11 @@ module edy_oq_post_fifo
       end else if (fifo_end_push != 2'b00) begin
         end_write_hot_q <= end_write_hot_next;
       end
-      end_read_q <= END_PTR_W'(end_read_q + $countones(end_pop));
+      if (end_pop == 2'b11) begin
+        end_read_hot_q <= {end_read_hot_q[HDR_DEPTH-3:0], end_read_hot_q[HDR_DEPTH-1-:2]};
+      end else if (end_pop != 2'b00) begin
+        end_read_hot_q <= {end_read_hot_q[HDR_DEPTH-2:0], end_read_hot_q[HDR_DEPTH-1]};
+      end
       end_count_q <= end_count_q + END_COUNT_W'($countones(
           fifo_end_push
       )) - END_COUNT_W'($countones(

@@ -10,6 +10,7 @@ module edy_oq_steer
     input  logic                         rst_n,
     input  xl_slot_t   [N_SLOT-1:0]      xl_oq_slot,
     output slot_step_t [N_SLOT-1:0]      steer_step,
+    output lane_push_t                   steer_lane_push,
     output logic                         steer_local_discard,
     output logic                         steer_local_discard_next,
     output logic       [       1:0]      steer_cross_starts,
@@ -115,6 +116,11 @@ module edy_oq_steer
     return window[32*start_dw+:256];
   endfunction
 
+  // Lanes taken by the slots that push, slot 0 first
+  function automatic logic [1:0] lanes(input logic slot0, input logic slot1);
+    return {slot0 && slot1, slot0 || slot1};
+  endfunction
+
   // Open TLP, continued by slot 0 of later cycles
   logic                                       open_valid_q;
   tlp_ctx_t                                   open_ctx_q;
@@ -146,6 +152,7 @@ module edy_oq_steer
   logic       [N_SLOT-1:0][            255:0] operand;
   tlp_ctx_t   [N_SLOT-1:0]                    ctx_next;
   slot_step_t [N_SLOT-1:0]                    step;
+  lane_push_t                                 lane_push;
   logic       [N_SLOT-1:0]                    drop_posted;
   logic       [N_SLOT-1:0]                    drop_np;
 
@@ -286,12 +293,52 @@ module edy_oq_steer
     end
   end
 
+  // Write lanes of the queues
+  always_comb begin
+    lane_push = '0;
+    lane_push.cross_hdr = lanes(step[0].cross_hdr, step[1].cross_hdr);
+    lane_push.local_hdr = lanes(step[0].local_hdr, step[1].local_hdr);
+    lane_push.cross_end = lanes(step[0].cross_end, step[1].cross_end);
+    lane_push.local_end = lanes(step[0].local_end, step[1].local_end);
+    lane_push.cross_np = lanes(step[0].cross_np, step[1].cross_np);
+    lane_push.local_np = lanes(step[0].local_np, step[1].local_np);
+    for (int s = N_SLOT - 1; s >= 0; s--) begin
+      int unsigned cross_lane;
+      int unsigned local_lane;
+      cross_lane = (s == 1) ? int'(step[0].cross_end) : 0;
+      local_lane = (s == 1) ? int'(step[0].local_end) : 0;
+      if (step[s].cross_end) begin
+        lane_push.cross_end_bad[cross_lane] = step[s].end_bad;
+        lane_push.cross_end_credits[cross_lane] = step[s].credits;
+      end
+      if (step[s].local_end) begin
+        lane_push.local_end_credits[local_lane] = step[s].credits;
+      end
+    end
+    for (int s = 0; s < N_SLOT; s++) begin
+      int unsigned base;
+      base = 0;
+      if (s == 1 && step[0].cross_rows && step[1].cross_rows) begin
+        base = $countones(step[0].row_push);
+      end
+      if (s == 1 && step[0].local_rows && step[1].local_rows) begin
+        base = $countones(step[0].row_push);
+      end
+      for (int i = 0; i < ROWS_PER_SLOT; i++) begin
+        if (step[s].cross_rows && step[s].row_push[i]) lane_push.cross_row[base+i] = 1'b1;
+        if (step[s].local_rows && step[s].row_push[i]) lane_push.local_row[base+i] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       steer_step <= '0;
+      steer_lane_push <= '0;
       steer_local_discard <= 1'b0;
     end else begin
       steer_step <= step;
+      steer_lane_push <= lane_push;
       // Only slot 0 can hold earlier unpublished local rows
       steer_local_discard <= local_bad_end[0];
     end

@@ -54,6 +54,7 @@ module edy_ord_queue
 );
 
   slot_step_t  [     N_SLOT-1:0]                              slot_step;
+  lane_push_t                                                 lane_push;
   logic                                                       local_discard;
   logic                                                       local_discard_next;
   logic        [            1:0]                              cross_starts;
@@ -117,6 +118,7 @@ module edy_ord_queue
   seq_t                                                       seq_count_three;
   seq_t                                                       seq_count_four;
   seq_t                                                       seq_count_five;
+  seq_t                                                       seq_count_six;
   seq_t                                                       seq_count_less;
   seq_t        [            1:0]                              cross_seq;
   logic                                                       local_done_step_q;
@@ -144,6 +146,7 @@ module edy_ord_queue
       .rst_n(rst_n),
       .xl_oq_slot(xl_oq_slot),
       .steer_step(slot_step),
+      .steer_lane_push(lane_push),
       .steer_local_discard(local_discard),
       .steer_local_discard_next(local_discard_next),
       .steer_cross_starts(cross_starts),
@@ -171,6 +174,7 @@ module edy_ord_queue
       .count_plus_three(),
       .count_plus_four(),
       .count_plus_five(),
+      .count_plus_six(),
       .count_minus_one()
   );
   // verilator lint_on PINCONNECTEMPTY
@@ -178,22 +182,25 @@ module edy_ord_queue
   assign slot_stamp[0] = local_enq;
   assign slot_stamp[1] = slot_step[0].local_hdr ? local_enq_one : local_enq;
 
-  // Header, end and request lanes, slot 0 first
+  // Header, end and request lanes, slot 0 first. The lane pushes and the end
+  // entries come from registers of their own, and the slot steps only select
+  // the wide data.
+  assign cross_hdr_lane = lane_push.cross_hdr;
+  assign local_hdr_lane = lane_push.local_hdr;
+  assign cross_end_lane = lane_push.cross_end;
+  assign local_end_lane = lane_push.local_end;
+  assign cross_np_lane = lane_push.cross_np;
+  assign local_np_lane = lane_push.local_np;
+  assign cross_end_bad = lane_push.cross_end_bad;
+  assign cross_end_credits = lane_push.cross_end_credits;
+  assign local_end_credits = lane_push.local_end_credits;
+
   always_comb begin
-    cross_hdr_lane = '0;
     cross_hdr_word = '0;
-    local_hdr_lane = '0;
     local_hdr_data = '0;
-    cross_end_lane = '0;
-    cross_end_bad = '0;
-    cross_end_credits = '0;
-    local_end_lane = '0;
-    local_end_credits = '0;
-    cross_np_lane = '0;
-    cross_np_data = '0;
+    cross_np_data  = '0;
     cross_np_stamp = '0;
-    local_np_lane = '0;
-    local_np_data = '0;
+    local_np_data  = '0;
     local_np_stamp = '0;
     for (int s = 0; s < N_SLOT; s++) begin
       int unsigned lane;
@@ -201,7 +208,6 @@ module edy_ord_queue
       cross_post = '0;
       lane = (s == 1) ? int'(slot_step[0].cross_hdr) : 0;
       if (slot_step[s].cross_hdr) begin
-        cross_hdr_lane[lane] = 1'b1;
         cross_post.hdr = slot_step[s].info.info.hdr;
         cross_post.seq = cross_seq[lane];
         cross_post.win = slot_step[s].info.win;
@@ -209,29 +215,15 @@ module edy_ord_queue
       end
       lane = (s == 1) ? int'(slot_step[0].local_hdr) : 0;
       if (slot_step[s].local_hdr) begin
-        local_hdr_lane[lane] = 1'b1;
         local_hdr_data[lane] = '{hdr: slot_step[s].info.info.hdr, dest: slot_step[s].info.dest};
-      end
-      lane = (s == 1) ? int'(slot_step[0].cross_end) : 0;
-      if (slot_step[s].cross_end) begin
-        cross_end_lane[lane] = 1'b1;
-        cross_end_bad[lane] = slot_step[s].end_bad;
-        cross_end_credits[lane] = slot_step[s].credits;
-      end
-      lane = (s == 1) ? int'(slot_step[0].local_end) : 0;
-      if (slot_step[s].local_end) begin
-        local_end_lane[lane] = 1'b1;
-        local_end_credits[lane] = slot_step[s].credits;
       end
       lane = (s == 1) ? int'(slot_step[0].cross_np) : 0;
       if (slot_step[s].cross_np) begin
-        cross_np_lane[lane]  = 1'b1;
         cross_np_data[lane]  = np_request(slot_step[s].info, slot_step[s].operand);
         cross_np_stamp[lane] = slot_stamp[s];
       end
       lane = (s == 1) ? int'(slot_step[0].local_np) : 0;
       if (slot_step[s].local_np) begin
-        local_np_lane[lane]  = 1'b1;
         local_np_data[lane]  = np_request(slot_step[s].info, slot_step[s].operand);
         local_np_stamp[lane] = slot_stamp[s];
       end
@@ -239,14 +231,15 @@ module edy_ord_queue
   end
 
   // Row lanes of each posted FIFO
+  assign cross_row_lane = lane_push.cross_row;
+  assign local_row_lane = lane_push.local_row;
+  assign cross_row_publish = ROW_COUNT_W'($countones(lane_push.cross_row));
+
   always_comb begin
-    cross_row_lane = '0;
     cross_row_data = '0;
     cross_row_last = '0;
-    local_row_lane = '0;
     local_row_data = '0;
     local_row_last = '0;
-    cross_row_publish = '0;
     local_row_publish = '0;
     for (int s = 0; s < N_SLOT; s++) begin
       int unsigned base;
@@ -257,12 +250,10 @@ module edy_ord_queue
         end
         for (int i = 0; i < ROWS_PER_SLOT; i++) begin
           if (slot_step[s].row_push[i]) begin
-            cross_row_lane[base+i] = 1'b1;
             cross_row_data[base+i] = slot_step[s].row[i];
             cross_row_last[base+i] = slot_step[s].row_last[i];
           end
         end
-        cross_row_publish += ROW_COUNT_W'($countones(slot_step[s].row_push));
       end
       if (slot_step[s].local_rows) begin
         if (s == 1 && slot_step[0].local_rows) begin
@@ -270,7 +261,6 @@ module edy_ord_queue
         end
         for (int i = 0; i < ROWS_PER_SLOT; i++) begin
           if (slot_step[s].row_push[i]) begin
-            local_row_lane[base+i] = 1'b1;
             local_row_data[base+i] = slot_step[s].row[i];
             local_row_last[base+i] = slot_step[s].row_last[i];
           end
@@ -460,6 +450,7 @@ module edy_ord_queue
       .count_plus_three(seq_count_three),
       .count_plus_four(seq_count_four),
       .count_plus_five(seq_count_five),
+      .count_plus_six(seq_count_six),
       .count_minus_one(seq_count_less)
   );
 
@@ -471,9 +462,8 @@ module edy_ord_queue
   logic [2:0] base_pick;
   logic [2:0] count_pick;
 
-  // Eight entries, so every index of the picks is defined
   assign seq_look = {
-    seq_count_five,
+    seq_count_six,
     seq_count_five,
     seq_count_four,
     seq_count_three,
@@ -494,8 +484,19 @@ module edy_ord_queue
     count_pick = base_pick + 3'(start_count_q);
   end
 
-  assign cross_seq[0] = seq_look[base_pick+3'd1];
-  assign cross_seq[1] = seq_look[base_pick+3'd2];
+  // The numbers of the crossing headers queued in the next cycle are picked
+  // one cycle ahead and registered, so the picks do not drive the header
+  // queue writes. They are the count of the next cycle plus one, plus the
+  // atomic take of this cycle and minus the flush of this cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cross_seq <= {seq_t'(2), seq_t'(1)};
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        cross_seq[k] <= seq_look[count_pick+3'(k+1)+3'(atm_oq_seq_take)-3'(cross_hdr_flushed)];
+      end
+    end
+  end
   assign oq_seq_count = seq_look[count_pick];
   assign oq_atm_seq = seq_look[count_pick+3'd1];
   assign oq_tx_seq_next = oq_atm_seq;
@@ -526,6 +527,7 @@ module edy_ord_queue
       .count_plus_three(),
       .count_plus_four(),
       .count_plus_five(),
+      .count_plus_six(),
       .count_minus_one()
   );
   // verilator lint_on PINCONNECTEMPTY
