@@ -175,7 +175,9 @@ each, with the last taking the rest. The first piece keeps ``first_be``, the las
 and the pieces between get 4'hF. A one-dword piece carries its enables in ``first_be`` with
 ``last_be`` zero. The head stays in its queue until the last piece starts, and the next piece's
 address and length are kept in flops (``edy_tx_split``). A piece boundary is always a row
-boundary, so later pieces start at row dword 0.
+boundary, so later pieces start at row dword 0. A write never crosses a 4 KiB page, because the
+parser drops one that does and translation keeps the page offset, so only the page offset of the
+next piece's address is stepped.
 
 A write that must be split starts only when the ordering queue shows it whole and good
 (``oq_tx_row_tlp_done`` and not ``oq_tx_row_tlp_bad``). If it is whole and bad, we pop its header,
@@ -315,21 +317,24 @@ Results
      - 3 cycles
    * - 128 queued aborts, controller always ready
      - 64 beats with two aborts, the last out 66 cycles after the first was offered
-   * - synthesis of one ``edy_tx_arb`` alone, slow corner, chip constraints
-     - 43,920 cells, 9,555 flops, 1.876 ns met with 7 ps to spare by the layout estimate
+   * - synthesis of one ``edy_tx_arb`` alone (``make synth SYNTH_TOP=edy_tx_arb``), slow corner
+     - 43,291 cells, 9,555 flops, the layout estimate misses 1.876 ns by 44 ps
    * - same run, worst slack with ideal clocks before repair
-     - -87 ps (-273 ps before the changes below)
+     - no flop-to-flop path fails, -131 ps from a unit input (90 endpoints, all from the row
+       inputs of the sources)
 
-The unit was synthesized on its own only, with every input arriving at 30% of the period. We took
-these off the decision: the max payload size and the infinite-credit flags are registered, the
-first piece of a crossing write is worked out from address bits alone, ``err_tx_down`` gates the
-decision at its end instead of entering every eligibility term, the sequence counters step by a
-single increment of a register (``oq_tx_seq_next`` and ``oq_tx_seq_after`` from the far queue give
-the values to load while down), and the wide header select moved into the packer. The data credits
-that two TLPs of one class take together are read from a table of every head's credits plus zero
-to three, so the decision only picks an entry. The longest path left runs from the row flags of
-the ordering queue (``oq_tx_row_tlp_bad``) through the turn logic to the credit take. Runs differ
-by up to about 150 ps on paths like this one, where one decision signal drives a hundred loads and
-nothing is buffered before repair. At the
-top level those inputs come from flops of the ordering queue, and the row pops also feed its
-pointer logic, so they need watching there.
+The unit is synthesized on its own with every input arriving at 30% of the period, as for the
+controller ports. Earlier changes took these off the decision: the max payload size and the
+infinite-credit flags are registered, the first piece of a crossing write is worked out from
+address bits alone, ``err_tx_down`` gates the decision at its end, the sequence counters step by a
+single increment of a register, the wide header select is in the packer, and the data credits
+that two TLPs of one class take together are read from a table. Since then the header and control
+registers of the beat stage load in every cycle, because the packer reads them only with a beat,
+so the decision enables none of them, and the next piece's address steps only its page offset.
+
+Every path that still fails starts at a row input of a source (``oq_tx_row_valid``,
+``oq_tx_row_tlp_bad``, ``lcq_tx_row_valid``). At the top level the completion sources drive these
+from ``count != 0`` of their row FIFOs, and the row flags of the crossing source now come from
+flops of the ordering queue through a few gates at most, so they arrive about 400 ps earlier than
+the unit constraints assume. Runs of nearly the same logic differ by up to about 150 ps on these
+paths, where one decision signal drives a hundred loads and nothing is buffered before repair.

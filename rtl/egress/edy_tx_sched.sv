@@ -680,15 +680,14 @@ module edy_tx_sched
 
   // Every head's header is encoded and registered with the beat, and the
   // packer picks the lane's own. That keeps the wide header select off the
-  // decision.
+  // decision. The packer reads the stage only with a beat, so the header and
+  // control flops load in every cycle and the decision enables none of them.
   always_ff @(posedge clk) begin
-    if (beat_go) begin
-      for (int s = 0; s < N_SRC; s++) begin
-        sched_pack_hdr_s2[s] <= hdr_encode(head_sched_cand[s].hdr);
-      end
-      sched_pack_hdr_s2[HDR_ABT0] <= {32'd0, abt_sched_hdr[0]};
-      sched_pack_hdr_s2[HDR_ABT1] <= {32'd0, abt_sched_hdr[1]};
+    for (int s = 0; s < N_SRC; s++) begin
+      sched_pack_hdr_s2[s] <= hdr_encode(head_sched_cand[s].hdr);
     end
+    sched_pack_hdr_s2[HDR_ABT0] <= {32'd0, abt_sched_hdr[0]};
+    sched_pack_hdr_s2[HDR_ABT1] <= {32'd0, abt_sched_hdr[1]};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -700,9 +699,7 @@ module edy_tx_sched
   end
 
   always_ff @(posedge clk) begin
-    if (beat_go) begin
-      sched_pack_ctl_s2 <= ctl;
-    end
+    sched_pack_ctl_s2 <= ctl;
   end
 
   // Rows of lane 0: the open TLP's next row, or a new TLP's first one or two

@@ -27,7 +27,7 @@ module edy_tx_split
   logic     [CRED_W-1:0] piece_cred;
 
   logic     [ LEN_W-1:0] limit_dw;
-  logic     [      63:0] mps_mask;
+  logic     [      11:0] mps_mask;
   logic     [ LEN_W-1:0] head_dw;
   logic     [ROWS_W-1:0] head_rows;
   logic     [CRED_W-1:0] head_cred;
@@ -41,7 +41,7 @@ module edy_tx_split
   tlp_hdr_t              piece_hdr;
 
   assign limit_dw = mps_dw(cfg_split_max_payload);
-  assign mps_mask = 64'({limit_dw, 2'b00} - 13'd1);
+  assign mps_mask = 12'({limit_dw, 2'b00} - 13'd1);
   assign head_hdr = post_split_head.cand.hdr;
 
   // Current piece
@@ -70,9 +70,13 @@ module edy_tx_split
     end
   end
 
+  // A write never crosses a 4 KiB page, as the parser drops one that does and
+  // translation keeps the page offset. A piece after this one therefore starts
+  // in the same page, and only the page offset is stepped. A carry out of it
+  // would mean this piece ends the write, and then no piece follows.
   always_ff @(posedge clk) begin
     if (sched_split_start && !cur_final) begin
-      piece_addr    <= (cur_addr | mps_mask) + 64'd1;
+      piece_addr    <= {cur_addr[63:12], (cur_addr[11:0] | mps_mask) + 12'd1};
       piece_left_dw <= next_left_dw;
       piece_dw      <= next_dw;
       piece_rows    <= row_count(4'd0, next_dw);
