@@ -188,12 +188,15 @@ Each line gives the issue and its reason.
 
 - The design misses 533 MHz in synthesis: -408 ps worst slack with ideal
   clocks before repair, -35 ps in the layout estimate. By unit synthesis
-  (`make synth SYNTH_TOP=...`) the ordering queue misses by 367 ps, the
+  (`make synth SYNTH_TOP=...`) the ordering queue misses by 249 ps, the
   request path by 348 ps, the synchronization memory by 280 ps, the local
-  completer by 119 ps and the egress by 87 ps. Most worst paths are
-  unbuffered fan-outs, which the layout estimate closes to within a few
-  picoseconds, but no layout has been made to confirm it. Two attempts each
-  were made on the ordering queue and the egress.
+  completer by 119 ps and the egress by 131 ps. The egress misses only on
+  paths from unit inputs, which the unit constraints give 30% of the period
+  although flops of the neighbouring units drive them, and the ordering
+  queue by 130 ps on such paths. Most worst paths are unbuffered fan-outs,
+  which the layout estimate closes to within a few picoseconds, but no
+  layout has been made to confirm it. Three attempts each were made on the
+  ordering queue and the egress.
 - The design is large: 1.41 million cells and 350,000 registers. Each request
   path keeps about 93,000 flops, most of them the tracker's per-tag records,
   the parked requests with their operands and the atomic engine's per-entry
