@@ -110,7 +110,7 @@ For example, with ``oq_seq_count`` at 40, two crossing writes queued in a cycle 
 an atomic take in the same cycle gets 43. In the next cycle ``oq_seq_count`` is 43.
 
 The steps of a cycle are registered before they are counted, and the outputs pick a look-ahead
-value of the counter (``edy_oq_counter``, the count minus one to plus five), so no carry chain
+value of the counter (``edy_oq_counter``, the count minus one to plus six), so no carry chain
 lies between the take and the count. Only the low byte is added in a cycle. The upper bits keep
 their neighbours plus and minus one in registers and take one of them when the low byte wraps.
 After a wrap up, the old count becomes the lower neighbour, and after a wrap down the old count
@@ -183,13 +183,14 @@ Synthesis of ``edy_ord_queue`` alone (``make synth SYNTH_TOP=edy_ord_queue``, sl
 1.876 ns) gives 194,948 cells, of which 47,380 are registers, and 32 RAM macros. The layout
 estimate meets the clock with 12 ps to spare. With ideal clocks and before repair, 142 endpoints
 miss it, the worst flop-to-flop path by 249 ps and the worst path from a unit input by 130 ps.
-The unit constraints give every port 30% of the period, as for the controller ports, but every
-input of this unit is driven from flops of translation, the egress, the request path, the local
-completer or the error unit, so the input paths have about 400 ps more in the whole design. Runs
-of nearly the same logic differ by up to about 300 ps in these figures, because the worst paths
-are nets with tens of loads that nothing buffers before repair.
+The unit constraints give every port 30% of the period, as for the controller ports, but the
+inputs on the failing paths (translation's slots, the ready signals of the request path and the
+local completer, the far-down flag) are driven from flops of the neighbouring units, so those
+paths have about 400 ps more in the whole design. Runs of nearly the same logic differ by up to
+about 300 ps in these figures, because the worst paths are nets with tens of loads that nothing
+buffers before repair.
 
-The worst path classes had structural causes, and the RTL now avoids each of them.
+The worst path classes of the earlier runs had structural causes, which the RTL now avoids.
 
 .. list-table::
    :header-rows: 1
