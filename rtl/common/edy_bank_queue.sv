@@ -373,8 +373,8 @@ module edy_bank_queue #(
   end
 
   // Output FIFO pointer and count for every fill and pop count, so the late
-  // publish and pop only pick one
-  // The tables have a power-of-two number of rows, so every index is defined
+  // publish and pop only pick one. The tables have a power-of-two number of
+  // rows, so that every index is defined.
   localparam int unsigned N_FILL_ROW = 1 << OUT_COUNT_W;
   localparam int unsigned POP_W = $clog2(N_READ + 1);
   localparam int unsigned N_POP_ROW = 1 << POP_W;
