@@ -204,13 +204,15 @@ Each line gives the issue and its reason.
 
 - The design misses 533 MHz in synthesis: -408 ps worst slack with ideal
   clocks before repair, -35 ps in the layout estimate. By unit synthesis
-  (`make synth SYNTH_TOP=...`) the ordering queue misses by 367 ps, the
-  request path by 388 ps, the egress by 87 ps and the synchronization memory
+  (`make synth SYNTH_TOP=...`) the ordering queue misses by 249 ps, the
+  request path by 388 ps, the egress by 131 ps and the synchronization memory
   by 59 ps, in its ALU add, while the local completer and the error unit
-  meet the clock. Most worst paths are unbuffered fan-outs, which the layout
-  estimate closes to within a few picoseconds. Two attempts each
-  were made on the ordering queue and the egress.
-- The design is large: the last synthesis of the whole design gave 1.41
+  meet the clock. The egress misses only on paths from unit inputs, which the
+  unit constraints give 30% of the period although flops of the neighbouring
+  units drive them, and the ordering queue by 130 ps on such paths. Most worst
+  paths are unbuffered fan-outs, which the layout estimate closes to within a
+  few picoseconds. Three attempts each were made on the ordering queue and
+  the egress.
   million cells and 350,000 registers, with the tracker's per-tag records still
   in flops. The tracker now keeps the requester fields of its records in RAM,
   and by unit synthesis a request path has about 79,000 flops, most of them the
