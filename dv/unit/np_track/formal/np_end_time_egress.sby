@@ -1,0 +1,23 @@
+# Bounded, depth 12: the same with ticks apart and the far egress free to hold requests back
+[options]
+mode bmc
+depth 12
+
+[engines]
+abc bmc3
+
+[script]
+read_slang edy_pkg.sv edy_np_pkg.sv edy_np_pick.sv edy_np_fifo2.sv edy_np_split.sv edy_np_match.sv edy_np_track.sv edy_np_end_chk.sv edy_np_track_formal.sv --top edy_np_track_formal -D NP_END_TIME -D NP_END_TICK_APART -G QUIET_GAP=2
+prep -top edy_np_track_formal
+cutpoint w:dut.trk_oq_age_tick
+
+[files]
+../../../../rtl/pkg/edy_pkg.sv
+../../../../rtl/np/edy_np_pkg.sv
+../../../../rtl/np/edy_np_pick.sv
+../../../../rtl/np/edy_np_fifo2.sv
+../../../../rtl/np/edy_np_split.sv
+../../../../rtl/np/edy_np_match.sv
+../../../../rtl/np/edy_np_track.sv
+edy_np_end_chk.sv
+edy_np_track_formal.sv
