@@ -4,7 +4,8 @@ module edy_np_track_chk
   import edy_pkg::*;
   import edy_np_pkg::*;
 #(
-    parameter int unsigned N_TAG = N_TAG_DEF
+    parameter int unsigned N_TAG     = N_TAG_DEF,
+    parameter int unsigned STALL_MAX = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,6 +28,21 @@ module edy_np_track_chk
     input logic    trk_rw_cmd_valid,
     input rw_cmd_t trk_rw_cmd,
     input logic    rw_trk_cmd_ready,
+
+    input logic                   trk_oq_age_tick,
+    input err_evt_t  [N_SLOT-1:0] trk_err_evt,
+    input logic      [       1:0] trk_rw_abort_valid,
+    input rw_abort_t [       1:0] trk_rw_abort,
+    input logic                   rw_trk_abort_ready,
+
+    // Tracker inputs
+    input logic      lck_trk_np_valid,
+    input lck_req_t  lck_trk_np,
+    input logic      trk_lck_np_ready,
+    input logic      atm_trk_rd_valid,
+    input split_in_t atm_trk_rd,
+    input logic      trk_atm_rd_ready,
+    input logic      trk_atm_orphan,
 
     // Tracker internals
     input logic                     issue,
@@ -200,6 +216,143 @@ module edy_np_track_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       err_trk_cpl_down && trk_err_flush_done |-> !trk_tx_np_valid);
 
+  // One end per request at the tracker's outputs. A request ends when the rewriter takes its
+  // status end, its last forwarded piece (or an engine read's data), or its abort. Orphans
+  // are owed nothing, so they may only be dropped or pass an engine read's data on.
+  logic               trk_open        [N_ORIG];
+  logic               trk_ended       [N_ORIG];
+  logic               trk_orphan      [N_ORIG];
+  logic               trk_shadow      [N_ORIG];
+  logic        [15:0] trk_req_id      [N_ORIG];
+  logic        [ 3:0] trk_age         [N_ORIG];
+  int unsigned        trk_stall       [N_ORIG];
+  logic               trk_lck_take;
+  logic               trk_atm_take;
+  logic               trk_cmd_take;
+  logic               trk_cmd_end;
+  logic               trk_cmd_live;
+  logic               trk_cmd_shadow;
+  logic        [ 1:0] trk_abort_take;
+  logic        [ 1:0] trk_abort_live;
+  logic               trk_handed;
+  logic               trk_stall_cycle;
+  logic               trk_stalled;
+
+  function automatic logic [3:0] trk_aged(input logic [3:0] age, input logic tick);
+    return (tick && age < AGE_EXPIRED) ? age + 1'b1 : age;
+  endfunction
+
+  assign trk_lck_take = lck_trk_np_valid && trk_lck_np_ready;
+  assign trk_atm_take = atm_trk_rd_valid && trk_atm_rd_ready;
+  assign trk_cmd_take = trk_rw_cmd_valid && rw_trk_cmd_ready;
+  assign trk_cmd_end = trk_cmd_take && (trk_rw_cmd.action == ACT_END ||
+                       (trk_rw_cmd.action == ACT_FORWARD &&
+                        (trk_rw_cmd.rec.engine || trk_rw_cmd.abort_tail ||
+                         trk_rw_cmd.rec.orig_remaining <= 13'(trk_rw_cmd.rec.piece_bytes))));
+  assign trk_handed = trk_cmd_take || ((trk_rw_abort_valid[0] || trk_rw_abort_valid[1]) &&
+                                       rw_trk_abort_ready) ||
+                      (trk_tx_np_valid && tx_trk_np_ready) ||
+                      (trk_err_evt[0].valid && trk_err_evt[0].typ == ERR_CPL_TIMEOUT) ||
+                      (trk_err_evt[1].valid && trk_err_evt[1].typ == ERR_CPL_TIMEOUT);
+  assign trk_stall_cycle = rw_trk_cmd_ready && rw_trk_abort_ready && !trk_handed;
+
+  always_comb begin
+    logic [TAG_W-1:0] c;
+    c = trk_rw_cmd.rec.tag;
+    trk_cmd_live = trk_open[c] && trk_req_id[c] == trk_rw_cmd.rec.req_id && !trk_orphan[c];
+    trk_cmd_shadow = trk_shadow[c] || (trk_open[c] && trk_orphan[c]) ||
+                     (trk_ended[c] && trk_req_id[c] == trk_rw_cmd.rec.req_id);
+    for (int k = 0; k < 2; k++) begin
+      trk_abort_take[k] = trk_rw_abort_valid[k] && rw_trk_abort_ready;
+      trk_abort_live[k] = trk_open[trk_rw_abort[k].rec.tag] && !trk_orphan[trk_rw_abort[k].rec.tag] &&
+                          trk_req_id[trk_rw_abort[k].rec.tag] == trk_rw_abort[k].rec.req_id;
+    end
+    trk_stalled = 1'b0;
+    for (int t = 0; t < N_ORIG; t++) begin
+      if (trk_open[t] && !trk_orphan[t] && trk_stall[t] > STALL_MAX) trk_stalled = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < N_ORIG; t++) begin
+        trk_open[t]   <= 1'b0;
+        trk_ended[t]  <= 1'b0;
+        trk_orphan[t] <= 1'b0;
+        trk_shadow[t] <= 1'b0;
+        trk_req_id[t] <= '0;
+        trk_age[t]    <= '0;
+        trk_stall[t]  <= 0;
+      end
+    end else begin
+      for (int t = 0; t < N_ORIG; t++) begin
+        trk_age[t] <= trk_aged(trk_age[t], trk_oq_age_tick);
+        if (trk_open[t] && trk_age[t] == AGE_EXPIRED && trk_stall_cycle) begin
+          trk_stall[t] <= trk_stall[t] + 1;
+        end else if (trk_handed) begin
+          trk_stall[t] <= 0;
+        end
+        if (trk_open[t] && err_trk_req_down) begin
+          trk_orphan[t] <= 1'b1;
+        end
+      end
+      if (trk_cmd_end && trk_cmd_live) begin
+        trk_open[trk_rw_cmd.rec.tag]  <= 1'b0;
+        trk_ended[trk_rw_cmd.rec.tag] <= 1'b1;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (trk_abort_take[k] && trk_abort_live[k]) begin
+          trk_open[trk_rw_abort[k].rec.tag]  <= 1'b0;
+          trk_ended[trk_rw_abort[k].rec.tag] <= 1'b1;
+        end
+      end
+      // An orphan may still be inside when its tag comes back in a new request
+      if (trk_lck_take) begin
+        trk_open[lck_trk_np.req.hdr.tag] <= 1'b1;
+        trk_ended[lck_trk_np.req.hdr.tag] <= 1'b0;
+        trk_orphan[lck_trk_np.req.hdr.tag] <= trk_atm_orphan || err_trk_req_down;
+        trk_shadow[lck_trk_np.req.hdr.tag] <= trk_shadow[lck_trk_np.req.hdr.tag] ||
+                                              trk_orphan[lck_trk_np.req.hdr.tag];
+        trk_req_id[lck_trk_np.req.hdr.tag] <= lck_trk_np.req.hdr.req_id;
+        trk_age[lck_trk_np.req.hdr.tag] <= trk_aged(lck_trk_np.req.age, trk_oq_age_tick);
+        trk_stall[lck_trk_np.req.hdr.tag] <= 0;
+      end
+      if (trk_atm_take) begin
+        trk_open[atm_trk_rd.lck.req.hdr.tag] <= 1'b1;
+        trk_ended[atm_trk_rd.lck.req.hdr.tag] <= 1'b0;
+        trk_orphan[atm_trk_rd.lck.req.hdr.tag] <= atm_trk_rd.orphan || err_trk_req_down;
+        trk_shadow[atm_trk_rd.lck.req.hdr.tag] <= trk_shadow[atm_trk_rd.lck.req.hdr.tag] ||
+                                                  trk_orphan[atm_trk_rd.lck.req.hdr.tag];
+        trk_req_id[atm_trk_rd.lck.req.hdr.tag] <= atm_trk_rd.lck.req.hdr.req_id;
+        trk_age[atm_trk_rd.lck.req.hdr.tag] <= trk_aged(atm_trk_rd.lck.req.age, trk_oq_age_tick);
+        trk_stall[atm_trk_rd.lck.req.hdr.tag] <= 0;
+      end
+    end
+  end
+
+  a_trk_data_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_cmd_take && trk_rw_cmd.action == ACT_FORWARD |->
+      trk_cmd_live || (trk_rw_cmd.rec.engine && trk_cmd_shadow));
+  a_trk_end_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_cmd_take && trk_rw_cmd.action == ACT_END |-> trk_cmd_live);
+  a_trk_drop_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_cmd_take && trk_rw_cmd.action == ACT_DROP |-> trk_cmd_shadow);
+  for (genvar k = 0; k < 2; k++) begin : g_trk_abort
+    a_trk_abort_once :
+    assert property (@(posedge clk) disable iff (!rst_n) trk_abort_take[k] |-> trk_abort_live[k]);
+  end
+  a_trk_ends_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_abort_take[0] && trk_abort_take[1] |->
+       trk_rw_abort[0].rec.tag != trk_rw_abort[1].rec.tag) and
+      (trk_cmd_end && trk_abort_take[0] |-> trk_rw_abort[0].rec.tag != trk_rw_cmd.rec.tag) and
+      (trk_cmd_end && trk_abort_take[1] |-> trk_rw_abort[1].rec.tag != trk_rw_cmd.rec.tag));
+  a_trk_end_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) !trk_stalled);
+
   c_abort_pair :
   cover property (@(posedge clk) disable iff (!rst_n) abort_push == 2'b11);
   c_down_flush :
@@ -230,6 +383,18 @@ bind edy_np_path edy_np_track_chk #(
     .trk_rw_cmd_valid   (trk_rw_cmd_valid),
     .trk_rw_cmd         (trk_rw_cmd),
     .rw_trk_cmd_ready   (rw_trk_cmd_ready),
+    .trk_oq_age_tick    (trk_oq_age_tick),
+    .trk_err_evt        (trk_err_evt),
+    .trk_rw_abort_valid (trk_rw_abort_valid),
+    .trk_rw_abort       (trk_rw_abort),
+    .rw_trk_abort_ready (rw_trk_abort_ready),
+    .lck_trk_np_valid   (lck_trk_np_valid),
+    .lck_trk_np         (lck_out),
+    .trk_lck_np_ready   (trk_lck_np_ready),
+    .atm_trk_rd_valid   (atm_trk_rd_valid),
+    .atm_trk_rd         (atm_trk_rd),
+    .trk_atm_rd_ready   (trk_atm_rd_ready),
+    .trk_atm_orphan     (trk_atm_orphan),
     .issue              (u_trk.u_split.issue),
     .alloc_tag          (u_trk.u_split.alloc_tag),
     .tag_alloc_q        (u_trk.tag_alloc_q),
