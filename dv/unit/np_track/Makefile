@@ -3,6 +3,7 @@
 # and is left out of the default run because it takes over ten minutes.
 
 REPO := $(abspath ../../..)
+include $(REPO)/tools/tools.mk
 BUILD_DIR ?= $(REPO)/build/unit/np_track
 CONFIGS ?= tags256 tags32 tags512
 QUAR_LOG2 ?= 14
@@ -23,7 +24,7 @@ TESTS_tags512 := $(TESTS_common) test_flush_512_tags_in_400_cycles test_far_down
 
 JOBS ?= 3
 
-.PHONY: all $(CONFIGS) timeout64 atomics
+.PHONY: all $(CONFIGS) timeout64 atomics sim-test
 
 # The builds are independent, so they run side by side
 all:
@@ -39,3 +40,26 @@ $(CONFIGS) timeout64 atomics:
 	$(MAKE) -f $(CURDIR)/cocotb.mk NP_TAGS=$(TAGS_$@) QUAR_LOG2=$(QUAR_LOG2) NP_TESTS='$(TESTS_$@)' \
 	  SIM_BUILD=$(BUILD_DIR)/$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results.xml
 	python3 $(CURDIR)/check_results.py $(BUILD_DIR)/$@/results.xml
+
+# The default build on the simulator of the make include, outside the default run. The path
+# starts from a random two-state value, as at the top level, because the testbench reads whole
+# rows whose unused bytes were never written. A failed concurrent assertion shows only in the
+# log.
+SIM_DIR := $(BUILD_DIR)/simulator
+SIM_SOURCES := $(addprefix $(REPO)/,rtl/common/edy_ram_pkg.sv rtl/common/edy_ram_macro.sv \
+  rtl/common/edy_ram_sp.sv rtl/common/edy_fifo.sv $(shell cat $(REPO)/rtl/np/np.f) \
+  rtl/common/edy_atomic_alu.sv $(shell cat $(REPO)/rtl/np/np_chk.f))
+
+sim-test:
+	mkdir -p $(SIM_DIR)
+	rm -f $(SIM_DIR)/results.xml
+	printf '%s\n' $(SIM_SOURCES) > $(SIM_DIR)/files.f
+	cd $(SIM_DIR) && env $(SIM_COCOTB_ENV) COCOTB_TEST_MODULES=test_np_track COCOTB_TOPLEVEL=edy_np_path \
+	  TOPLEVEL_LANG=verilog COCOTB_RESULTS_FILE=$(SIM_DIR)/results.xml NP_TAGS=$(TAGS_tags256) \
+	  QUAR_LOG2=$(QUAR_LOG2) NP_TESTS='$(TESTS_tags256)' \
+	  PYTHONPATH=$(CURDIR):$(REPO)/dv/unit/xlate \
+	  $(SIM_COCOTB) $(SIM_RANDOM_START) edy_np_path -DEDY_RAM_BEHAVIOURAL -GN_TAG=$(TAGS_tags256) \
+	  -GQUAR_LOG2=$(QUAR_LOG2) \
+	  -f $(SIM_DIR)/files.f --top edy_np_path > $(SIM_DIR)/sim.log 2>&1
+	python3 $(CURDIR)/check_results.py $(SIM_DIR)/results.xml
+	! grep -F '$(SIM_ASSERT_FAIL)' $(SIM_DIR)/sim.log
