@@ -1,9 +1,12 @@
 Formal proofs
 =============
 
-Three of the bridge's invariants are proved with SymbiYosys on single units at small sizes: one
+Each of the bridge's four invariants has SymbiYosys proofs on a single unit at small sizes: one
 atomic in flight per locked line (the lock stage), posted writes never blocked by other traffic
-(the egress scheduler) and no crossing TLP outside its window's translated range (translation).
+(the egress scheduler), no crossing TLP outside its window's translated range (translation), and
+one completion per accepted non-posted request within the timeout (the tracker). The tracker's
+time proof holds only under conditions that the tracker does not meet yet, and three of its
+proofs fail on faults of the tracker.
 Each unit has a folder ``dv/unit/<unit>/formal`` with a wrapper that drives the unit from free
 inputs under a few assumptions, a checker bound into the unit that holds the properties as
 immediate assertions, and a ``.sby`` file whose first line says whether the proof is bounded and to
@@ -112,6 +115,135 @@ The translation proof (``edy_xlate_range_chk``) is described with the unit. It r
 leaves with its first or last dword outside the translated range of the window or segment it hit.
 It is bounded at 10 cycles.
 
+Non-posted tracker
+------------------
+
+The tracker proofs check, at the tracker's own outputs, that every request it accepts gets
+exactly one end toward its requester, and how soon. A request enters from the lock stage or as a
+read of the atomic engine. Its end is one of three things the rewriter takes from the tracker:
+the command that finishes it (a status end, the forwarded piece that carries the rest of the
+read's bytes or its tail abort, or the data of an engine read), or an abort on the abort path.
+A drop command answers nothing, so it counts as an end for no request.
+
+The wrapper ``edy_np_track_formal`` instantiates ``edy_np_track`` with 32 tags, 2 windows and 8
+lock entries, the smallest sizes, and a quarantine of 2^4 cycles instead of 2^27, so that a
+quarantined tag comes back inside the proof. Each request carries its arrival number as its tag,
+which tells apart up to 15 requests from the lock stage and 15 engine reads. The environment is
+free within the shapes that the units around the tracker produce:
+
+* Reads from the lock stage have any length that does not cross 4 KiB and any byte enables the
+  parser passes. Native AtomicOps have a legal operand size and natural alignment and hold lock
+  entries 0 to 3. An atomic comes without its entry only when it has expired or the far side is
+  down. The age at acceptance is free up to ``AGE_EXPIRED``.
+* Engine reads are 1, 2 or 4 dwords on 16-byte addresses and hold lock entries 4 to 7. An entry
+  is taken again only after the tracker has released it.
+* Completions arrive on both lanes with free headers (tag, requester ID, status, length, byte
+  count, lower address, poison) and a bad end, framed as the parser frames them. A lane 1
+  completion ends in its beat with at most 5 dwords or goes on in lane 0, and lane 0 starts a
+  completion only when none is open.
+* The far egress ready, the far side going down, the read request size and the RCB are free. A
+  down far side sends nothing and comes back only after the tracker has flushed.
+* The rewriter is a model. It takes one command at a time, is busy after anything but a drop
+  until a free input ends the piece, and then reports the rows of a forwarded piece as read.
+  The abort path's ready is free.
+
+The requester side never goes down in the proof, so it has no orphans. The age tick of the
+design comes from a counter of 2^16 eighths of a microsecond, which no bounded proof can reach.
+The ``.sby`` files cut it with yosys ``cutpoint`` on ``trk_oq_age_tick``, so the tick becomes a
+free input. The wrapper keeps ticks at least 4 cycles apart (the design spaces them 66 cycles or
+more) and none in the reset cycle.
+
+The checker ``edy_np_end_chk`` follows every request by its arrival number, with its age in
+ticks counted from the age it was accepted with, as the tracker counts it. One define selects
+the safety properties or the time property, so each proof asserts only its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - SVA in ``edy_np_track_chk``
+   * - a forwarded piece belongs to an accepted request that has not ended
+     - ``a_trk_data_live``
+   * - a status end only for an accepted request that has not ended
+     - ``a_trk_end_once``
+   * - an abort only for an accepted request that has not ended
+     - ``a_trk_abort_once``
+   * - a drop only after its request has ended
+     - ``a_trk_drop_after_end``
+   * - no two ends of one request in one cycle
+     - ``a_trk_ends_differ``
+   * - an expired request ends with no run of more than 3 stalled cycles
+     - ``a_trk_end_in_time``
+
+A stalled cycle is one in which the rewriter is ready for a command and the abort path for an
+abort, yet the tracker offers neither, and no piece leaves toward the far egress and no timeout
+log toward the error unit. Anything handed on ends a run of stalls. The worst run of 3 is the
+service path's own latency: a piece that times out with a tick is marked in the next cycle, and
+the service picker and look stage take two more before the command is offered. Counting runs
+keeps the bound apart from how busy the rewriter is and from how much work lies ahead of the
+request. A stream of timeouts, for example, leaves one stalled cycle after each command while
+its log is handed over, and those add up.
+
+At real scale, suppose the rewriter and the abort path are ready together at least once in
+every K cycles and W things are handed on ahead of the request after it expires. It then ends
+within K (W + 1) (3 + 1) cycles of its expiry. The request expires at its ninth age tick after
+the ordering queue accepted it, and ticks come every eighth of the period T, so it ends within
+9T/8 + 4K (W + 1) cycles. For example, a lone request with the shortest timeout (533 cycles)
+and a rewriter that is always ready ends within 604 cycles, inside the specification's
+9T/8 + 64. The proof does not bound W.
+
+The time proof needs a fair far side, and it runs in four forms:
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - far egress
+     - completions
+     - age tick
+   * - ``np_end_time``
+     - always ready
+     - at least one cycle in every 2 with no completion header or end
+     - free
+   * - ``np_end_time_tick``
+     - always ready
+     - as above
+     - never in a cycle that issues a piece
+   * - ``np_end_time_egress``
+     - free
+     - as above
+     - as above
+   * - ``np_end_time_logs``
+     - always ready
+     - free
+     - as above
+
+Only ``np_end_time_tick`` passes. The other three each find a fault of the tracker, and they
+stay in ``dv/known_failures.txt`` until it is mended:
+
+* A piece issued in the cycle of an age tick takes its age from the splitter as it was before
+  the tick, and the splitter's copy then goes on without it. The piece expires one tick late, so
+  its Completer Abort comes up to 10T/8 after acceptance (``np_end_time``).
+* A request waits in the tracker's two-entry input buffer until the splitter is done with the
+  request ahead of it. When the far egress takes no piece of that request (no non-posted credit
+  from the far host), a request behind it that has already expired is answered only when the one
+  ahead expires, up to a whole period later. The side queue and the atomic engine both let an
+  older request arrive behind a younger one (``np_end_time_egress``). A table full of
+  tags holds the splitter in the same way, which the proof is too short to reach.
+* The splitter sends the abort of an expired request only after it could hand the timeout log of
+  the previous one to the error unit, and a held log leaves only in a cycle in which a completion
+  lane logs nothing. A far host that sends a logged completion (unexpected, bad or poisoned) on
+  both lanes in every beat keeps every later timeout from ending, for as long as it goes on
+  (``np_end_time_logs``).
+
+All five proofs are bounded at 12 cycles. The tracker takes its first request in cycle 1, so up
+to 11 requests arrive. A cover run of the same wrapper reaches an abort of a request that
+arrived expired in step 3, a status end in step 8, the end of a forwarded read and of an engine
+read in step 9, and a drop and the end of a read of several pieces in step 12, so the depth
+reaches the first end of a split read. The safety proof takes one to two minutes at this depth,
+and each further cycle makes it about five times longer. abc pdr had not converged on the safety
+properties after five minutes, so they are bounded as well.
+
 Results
 -------
 
@@ -154,11 +286,41 @@ Results
      - 10 cycles
      - pass
      - 8 s
+   * - ``np_end``, one end per request
+     - ``edy_np_track``, 32 tags, 8 lock entries
+     - abc bmc3
+     - 12 cycles
+     - pass
+     - 110 s
+   * - ``np_end_time``, stalls after expiry
+     - as above, fair far side
+     - abc bmc3
+     - 12 cycles
+     - fails in step 9, known
+     - 48 s
+   * - ``np_end_time_tick``
+     - as above, no tick in a cycle that issues a piece
+     - abc bmc3
+     - 12 cycles
+     - pass
+     - 39 s
+   * - ``np_end_time_egress``
+     - ticks apart, far egress free
+     - abc bmc3
+     - 12 cycles
+     - fails in step 7, known
+     - 47 s
+   * - ``np_end_time_logs``
+     - ticks apart, completions free
+     - abc bmc3
+     - 12 cycles
+     - fails in step 8, known
+     - 44 s
 
 Run times are wall-clock times of ``make formal`` on a machine shared with other jobs.
 
 Every proof was also made to fail. Each change below was made in a scratch copy of the
-repository, and all but one made the proof fail with a counterexample.
+repository, and all but two made the proof fail with a counterexample.
 
 .. list-table::
    :header-rows: 1
@@ -202,26 +364,46 @@ repository, and all but one made the proof fail with a counterexample.
    * - ``xlate``
      - the window mask in ``edy_xlate_lane`` one bit too wide (``<=`` for ``<``)
      - fails in step 6
+   * - ``np_end``
+     - the service picker no longer skips a tag held in a service stage (``!in_service[t]``)
+     - fails in step 10, a second status end for one request
+   * - ``np_end``
+     - the abort stages no longer hide their tags from the pickers
+     - fails in step 9, a second abort for one request
+   * - ``np_end``
+     - the look stage no longer drops the rest of a chain after its end (``tag_head_discard_q``)
+     - passes (see below)
+   * - ``np_end_time_tick``
+     - the splitter no longer sees a request's own expiry (``split_expired`` only on far down)
+     - fails in step 6
 
 The side-queue change survives because order within a line does not depend on which eligible slot
 goes first. A parked request waits on the slots of its line ahead of it, so it cannot become
 eligible before them. The change only alters the order between lines, which no property here
 constrains.
 
+The change to the rest of a chain survives because of the depth. The first drop after an end
+comes in step 12, so the command that the change sends in its place would come after the
+last step the proof checks.
+
 The new assertions were run in simulation with the unit testbenches. The lock stage tests pass at
 8, 32 and 64 entries on Verilator, and at 8 entries on the simulator of the make include with no
 assertion reported. The egress tests pass on both simulators. The longest wait they produce is 8
 counted beats (with the limit lowered to 7 the assertion fires 6 times, at 8 never), one short of
-the 9-beat worst case that the prover found. Note that a cocotb test on
+the 9-beat worst case that the prover found. The tracker's assertions pass in the read path unit
+tests at 32, 256 and 512 tags on Verilator and at 256 tags on the simulator of the make include
+(``make -C dv/unit/np_track sim-test``). With the stall limit lowered to 0, ``a_trk_end_in_time``
+fires in ``test_timeout_short`` on both. Note that a cocotb test on
 that simulator still passes when a concurrent assertion fails, so its log must be searched for the
 failure.
 
 What is not proved
 ------------------
 
-* Every accepted non-posted request gets exactly one completion within the timeout bound. This
-  belongs to the tracker, whose shortest timeout (1 us, 533 cycles) lies far beyond the depth of a
-  bounded proof, and it has no proof. The unit and top-level tests check it.
+* The tracker proofs stop at the tracker's outputs, so the rewriter's cut of a piece into
+  completions is checked only by the unit and top-level tests. They run at 32 tags with the
+  requester side up, reach about 11 requests in 12 cycles, and never fill the tag table. They
+  bound the runs of stalled cycles after a request expires, not the work handed on ahead of it.
 * The lock stage is proved to a depth of 14 cycles only, at 8 entries, so the side queue holds
   at most 12 requests in the proof. Progress of parked requests is not proved.
 * The egress proof covers the scheduler and split unit, not the head queues, credit unit and

@@ -94,7 +94,7 @@ failure message.
 | `make test` | unit testbenches and the top-level cocotb regression, assertions on |
 | `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the active rows of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
-| `make formal` | the SymbiYosys proofs of the lock stage, the egress and translation at small sizes (`doc/units/formal.rst`) |
+| `make formal` | the SymbiYosys proofs of the lock stage, the egress, translation and the tracker at small sizes (`doc/units/formal.rst`) |
 | `make -C dv targets` | the throughput, latency and rate measurements |
 | `make -C dv params-ends` | the tests of `ENDS_TESTS` in `dv/Makefile` at both ends of every parameter range |
 | `make model` | the Murphi models of the ordering protocol (outside CI) |
@@ -171,11 +171,17 @@ because the reset value that each drops is never read.
 `make formal` proves the lock stage's line ownership, same-line order and
 that nothing is lost or duplicated to depth 14 at 8 entries, that a posted
 write waits at most 9 beats behind other classes at the egress (unbounded),
-and the translated range of translation to depth 10. The protocol model
-passed all 23 of its runs before the lock and atomic RTL was written
-(`make model`, about five minutes) and was not run again. `make test`
-passed all 424 of its test cases in the last `.ci/run`, and
-`dv/known_failures.txt` lists no test. `make lint` and `make elab` are clean.
+the translated range of translation to depth 10, and at the tracker with 32
+tags, to depth 12, that every accepted request gets at most one end and only
+while it is open. An expired request is proved to end with no run of more
+than 3 stalled cycles only when no age tick falls in a cycle that issues a
+piece, the far egress is always ready and completions leave a lane free. The
+three proofs without one of these conditions fail, each on a fault of the
+tracker listed below. The protocol model passed all 23 of its runs before the
+lock and atomic RTL was written (`make model`, about five minutes) and was not
+run again. `make test` passed all 424 of its test cases in the last `.ci/run`,
+and `dv/known_failures.txt` lists only the three tracker proofs. `make lint`
+and `make elab` are clean.
 `make -C dv coverage` runs the top-level suite of the default build with
 Verilator's coverage and reaches 97.2% of the line points and 97.4% of the
 branch points of the RTL under `rtl/` (simulation models and bound checkers
@@ -200,9 +206,18 @@ Each line gives the issue and its reason.
   state. Moving the fields that are only read by tag into RAM is not done.
 - Line and branch coverage is not in CI, although every unit now runs at the
   top level, and the test plan's cover points have no goal that a run checks.
-  The formal proofs do not cover the invariant
-  that every accepted non-posted request gets exactly one completion within
-  the timeout bound, and the lock-stage proof is bounded at depth 14.
+  The tracker's proofs of one end per request are bounded at depth 12, leave
+  out a requester side going down, and do not bound how much work can be
+  handed on ahead of an expired request. The lock-stage proof is bounded at
+  depth 14.
+- A piece issued in the cycle of an age tick misses that tick, so it times out
+  one eighth of the period late (`formal/np_track/np_end_time`).
+- An expired request waits in the tracker's input buffer behind a request
+  whose pieces the far egress does not take or that waits for tags, up to a
+  whole period (`formal/np_track/np_end_time_egress`).
+- A far host that sends a logged completion on both lanes in every beat holds
+  back every timeout abort, because each waits for the previous timeout's log
+  to find a free event lane (`formal/np_track/np_end_time_logs`).
 - The bound checkers can fire at time 0 when Verilator starts from a random
   state with a seed other than 1, because `rst_n` itself starts random. Every
   run uses seed 1.
