@@ -393,7 +393,10 @@ counted beats (with the limit lowered to 7 the assertion fires 6 times, at 8 nev
 the 9-beat worst case that the prover found. The tracker's assertions pass in the read path unit
 tests at 32, 256 and 512 tags on Verilator and at 256 tags on the simulator of the make include
 (``make -C dv/unit/np_track sim-test``). With the stall limit lowered to 0, ``a_trk_end_in_time``
-fires in ``test_timeout_short`` on both. Note that a cocotb test on
+fires in ``test_timeout_short`` on both. At the top level it fires in
+``test_dr4_timeout_from_acceptance`` and ``test_m4_late_completion_at_1us``, where a read is
+issued in the cycle of an age tick and times out a tick late, the fault that ``np_end_time``
+finds. Note that a cocotb test on
 that simulator still passes when a concurrent assertion fails, so its log must be searched for the
 failure.
 

@@ -179,9 +179,11 @@ piece, the far egress is always ready and completions leave a lane free. The
 three proofs without one of these conditions fail, each on a fault of the
 tracker listed below. The protocol model passed all 23 of its runs before the
 lock and atomic RTL was written (`make model`, about five minutes) and was not
-run again. `make test` passed all 424 of its test cases in the last `.ci/run`,
-and `dv/known_failures.txt` lists only the three tracker proofs. `make lint`
-and `make elab` are clean.
+run again. `make test` passed all 424 of its test cases in the last `.ci/run`.
+The tracker's new assertion `a_trk_end_in_time` has since made two top-level
+timeout tests fail, and two more stop with their simulation (late ticks,
+below). `dv/known_failures.txt` lists these four tests and three tracker
+proofs. `make lint` and `make elab` are clean.
 `make -C dv coverage` runs the top-level suite of the default build with
 Verilator's coverage and reaches 97.2% of the line points and 97.4% of the
 branch points of the RTL under `rtl/` (simulation models and bound checkers
@@ -211,7 +213,9 @@ Each line gives the issue and its reason.
   handed on ahead of an expired request. The lock-stage proof is bounded at
   depth 14.
 - A piece issued in the cycle of an age tick misses that tick, so it times out
-  one eighth of the period late (`formal/np_track/np_end_time`).
+  one eighth of the period late (`formal/np_track/np_end_time`). The top-level
+  tests `test_dr4_timeout_from_acceptance` and `test_m4_late_completion_at_1us`
+  meet it, and the assertion that catches it stops their simulations.
 - An expired request waits in the tracker's input buffer behind a request
   whose pieces the far egress does not take or that waits for tags, up to a
   whole period (`formal/np_track/np_end_time_egress`).
