@@ -150,7 +150,7 @@ free within the shapes that the units around the tracker produce:
 The requester side never goes down in the proof, so it has no orphans. The age tick of the
 design comes from a counter of 2^16 eighths of a microsecond, which no bounded proof can reach.
 The ``.sby`` files cut it with yosys ``cutpoint`` on ``trk_oq_age_tick``, so the tick becomes a
-free input. The wrapper keeps ticks at least 4 cycles apart (the design spaces them 66 cycles or
+free input. The wrapper keeps ticks at least 5 cycles apart (the design spaces them 66 cycles or
 more) and none in the reset cycle.
 
 The checker ``edy_np_end_chk`` follows every request by its arrival number, with its age in
@@ -240,7 +240,7 @@ All five proofs are bounded at 12 cycles. The tracker takes its first request in
 to 11 requests arrive. A cover run of the same wrapper reaches an abort of a request that
 arrived expired in step 3, a status end in step 8, the end of a forwarded read and of an engine
 read in step 9, and a drop and the end of a read of several pieces in step 12, so the depth
-reaches the first end of a split read. The safety proof takes one to two minutes at this depth,
+reaches the first end of a split read. The safety proof takes about a minute and a half at this depth,
 and each further cycle makes it about five times longer. abc pdr had not converged on the safety
 properties after five minutes, so they are bounded as well.
 
@@ -291,31 +291,31 @@ Results
      - abc bmc3
      - 12 cycles
      - pass
-     - 110 s
+     - 82 s
    * - ``np_end_time``, stalls after expiry
      - as above, fair far side
      - abc bmc3
      - 12 cycles
      - fails in step 9, known
-     - 48 s
+     - 37 s
    * - ``np_end_time_tick``
      - as above, no tick in a cycle that issues a piece
      - abc bmc3
      - 12 cycles
      - pass
-     - 39 s
+     - 30 s
    * - ``np_end_time_egress``
      - ticks apart, far egress free
      - abc bmc3
      - 12 cycles
      - fails in step 7, known
-     - 47 s
+     - 36 s
    * - ``np_end_time_logs``
      - ticks apart, completions free
      - abc bmc3
      - 12 cycles
      - fails in step 8, known
-     - 44 s
+     - 35 s
 
 Run times are wall-clock times of ``make formal`` on a machine shared with other jobs.
 

@@ -31,7 +31,7 @@ module edy_np_track_formal
 
     // Far side
     input logic                  tx_ready,
-    input logic                  far_down_pick,
+    input logic                  far_down,
     input logic     [N_SLOT-1:0] cpl_valid,
     input tlp_hdr_t [N_SLOT-1:0] cpl_hdr,
     input logic     [N_SLOT-1:0] cpl_data,
@@ -118,7 +118,6 @@ module edy_np_track_formal
 
   // Lock entries: 0 to 3 for native atomics, 4 to 7 for the engine
   logic      [N_LOCK-1:0] held_q;
-  logic                   far_down;
   logic                   lck_atomic;
   lck_req_t               lck_req;
   split_in_t              atm_rd;
@@ -171,14 +170,18 @@ module edy_np_track_formal
     assume (lck_age <= AGE_EXPIRED);
     if (!lck_atomic) begin
       assume (12'(lck_addr) + 12'(dwords) <= 12'd1024);
-      if (dwords == 11'd1)
+      if (dwords == 11'd1) begin
         assume (lck_last_be == 4'h0);
-        else assume (lck_first_be != 4'h0 && lck_last_be != 4'h0);
+      end else begin
+        assume (lck_first_be != 4'h0 && lck_last_be != 4'h0);
+      end
     end else begin
       assume (lck_first_be == 4'hF && lck_last_be == ((dwords == 11'd1) ? 4'h0 : 4'hF));
-      if (lck_kind_pick == 2'd3)
+      if (lck_kind_pick == 2'd3) begin
         assume (dwords == 11'd2 || dwords == 11'd4 || dwords == 11'd8);
-        else assume (dwords == 11'd1 || dwords == 11'd2);
+      end else begin
+        assume (dwords == 11'd1 || dwords == 11'd2);
+      end
       // Natural alignment of the operand
       assume ((12'(lck_addr) & (12'(lck_kind_pick == 2'd3 ? dwords >> 1 : dwords) - 12'd1)) == '0);
       // An atomic leaves the lock stage without its entry only expired or toward a down side
@@ -218,10 +221,8 @@ module edy_np_track_formal
     else far_down_q <= far_down;
   end
 
-  assign far_down = far_down_pick;
-
   always_comb begin
-    if (far_down_q && !flush_done) assume (far_down_pick);
+    if (far_down_q && !flush_done) assume (far_down);
   end
 
   // Completions: lane 0 may run over several beats, lane 1 starts in segment 1 and either
@@ -247,18 +248,18 @@ module edy_np_track_formal
 
   always_comb begin
     if (far_down) assume (cpl_valid == '0 && cpl_eop == '0 && cpl_row == '0);
-    if (!cpl_eop[0] && !cpl_eop[1]) assume (cpl_eop_bad == '0);
     if (!cpl_eop[0]) assume (!cpl_eop_bad[0]);
     if (!cpl_eop[1]) assume (!cpl_eop_bad[1]);
     if (!cpl_valid[1]) assume (!cpl_eop[1] && !cpl_row[1]);
     if (cpl_valid[1]) begin
-      assume (!open_q || cpl_eop[0]);
-      assume (cpl_valid[0] ? cpl_eop[0] : (!open_q || cpl_eop[0]));
+      if (cpl_valid[0] || open_q) assume (cpl_eop[0]);
       if (cpl_eop[1]) assume (!cpl_data[1] || length_dw(cpl_hdr[1].length) <= 11'(FRAG_DW));
     end
-    if (open_q)
+    if (open_q) begin
       assume (!cpl_valid[0]);
-      else assume (cpl_valid[0] || (!cpl_eop[0] && !cpl_row[0]));
+    end else begin
+      assume (cpl_valid[0] || (!cpl_eop[0] && !cpl_row[0]));
+    end
     for (int s = 0; s < N_SLOT; s++) begin
       if (!cpl_data[s]) assume (!cpl_row[s] && (!cpl_valid[s] || cpl_eop[s]));
       assume (cpl_hdr[s].tag < TAG_W'(N_TAG + 2));
@@ -330,7 +331,8 @@ module edy_np_track_formal
     if (QUIET_GAP != 0 && busy_q >= 4'(QUIET_GAP - 1)) assume (quiet);
   end
 
-  // The age tick is cut from its counter in the script. Ticks keep a minimum spacing.
+  // The age tick is cut from its counter in the script. Ticks come at least TICK_SPACING + 1
+  // cycles apart.
   logic       age_tick;
   logic [3:0] tick_gap_q;
 
