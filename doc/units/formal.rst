@@ -237,12 +237,13 @@ stay in ``dv/known_failures.txt`` until it is mended:
   (``np_end_time_logs``).
 
 All five proofs are bounded at 12 cycles. The tracker takes its first request in cycle 1, so up
-to 11 requests arrive. A cover run of the same wrapper reaches an abort of a request that
-arrived expired in step 3, a status end in step 8, the end of a forwarded read and of an engine
-read in step 9, and a drop and the end of a read of several pieces in step 12, so the depth
-reaches the first end of a split read. The safety proof takes about a minute and a half at this depth,
-and each further cycle makes it about five times longer. abc pdr had not converged on the safety
-properties after five minutes, so they are bounded as well.
+to 11 requests arrive. A sixth run (``np_end_cover``, same wrapper, cover mode, 13 cycles)
+reaches an abort of a request that arrived expired in step 3, a status end in step 8, the end of a forwarded read and of an engine
+read in step 9, and a drop and the end of a read of several pieces in step 12. The proofs at 12
+cycles therefore stop one cycle short of the first split read's end. The safety proof takes about
+a minute and a half at 12 cycles, and each further cycle makes it about five times longer, which
+is too long for CI. abc pdr had not converged on the safety properties after five minutes, so
+they are bounded as well.
 
 Results
 -------
@@ -298,6 +299,12 @@ Results
      - 12 cycles
      - fails in step 9, known
      - 37 s
+   * - ``np_end_cover``, every kind of end reached
+     - as above
+     - smtbmc yices
+     - 13 cycles
+     - all eight covers reached
+     - 38 s
    * - ``np_end_time_tick``
      - as above, no tick in a cycle that issues a piece
      - abc bmc3
@@ -405,7 +412,8 @@ What is not proved
 
 * The tracker proofs stop at the tracker's outputs, so the rewriter's cut of a piece into
   completions is checked only by the unit and top-level tests. They run at 32 tags with the
-  requester side up, reach about 11 requests in 12 cycles, and never fill the tag table. They
+  requester side up, reach about 11 requests in 12 cycles, never fill the tag table, and stop
+  one cycle short of the first end of a read cut into pieces. They
   bound the runs of stalled cycles after a request expires, not the work handed on ahead of it.
 * The lock stage is proved to a depth of 14 cycles only, at 8 entries, so the side queue holds
   at most 12 requests in the proof. Progress of parked requests is not proved.

@@ -1,0 +1,23 @@
+# Cover, depth 13: the tracker reaches every kind of end, a split read's end and a drop
+[options]
+mode cover
+depth 13
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang edy_pkg.sv edy_np_pkg.sv edy_np_pick.sv edy_np_fifo2.sv edy_np_split.sv edy_np_match.sv edy_np_track.sv edy_np_end_chk.sv edy_np_track_formal.sv --top edy_np_track_formal
+prep -top edy_np_track_formal
+cutpoint w:dut.trk_oq_age_tick
+
+[files]
+../../../../rtl/pkg/edy_pkg.sv
+../../../../rtl/np/edy_np_pkg.sv
+../../../../rtl/np/edy_np_pick.sv
+../../../../rtl/np/edy_np_fifo2.sv
+../../../../rtl/np/edy_np_split.sv
+../../../../rtl/np/edy_np_match.sv
+../../../../rtl/np/edy_np_track.sv
+edy_np_end_chk.sv
+edy_np_track_formal.sv

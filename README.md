@@ -208,9 +208,10 @@ Each line gives the issue and its reason.
   state. Moving the fields that are only read by tag into RAM is not done.
 - Line and branch coverage is not in CI, although every unit now runs at the
   top level, and the test plan's cover points have no goal that a run checks.
-  The tracker's proofs of one end per request are bounded at depth 12, leave
-  out a requester side going down, and do not bound how much work can be
-  handed on ahead of an expired request. The lock-stage proof is bounded at
+  The tracker's proofs of one end per request are bounded at depth 12, one
+  cycle short of the first end of a read cut into pieces, leave out a
+  requester side going down, and do not bound how much work can be handed on
+  ahead of an expired request. The lock-stage proof is bounded at
   depth 14.
 - A piece issued in the cycle of an age tick misses that tick, so it times out
   one eighth of the period late (`formal/np_track/np_end_time`). The top-level
