@@ -241,8 +241,8 @@ to 11 requests arrive. A sixth run (``np_end_cover``, same wrapper, cover mode, 
 reaches an abort of a request that arrived expired in step 3, a status end in step 8, the end of a forwarded read and of an engine
 read in step 9, and a drop and the end of a read of several pieces in step 12. The proofs at 12
 cycles therefore stop one cycle short of the first split read's end. The safety proof takes about
-a minute and a half at 12 cycles, and each further cycle makes it about five times longer, which
-is too long for CI. abc pdr had not converged on the safety properties after five minutes, so
+a minute and a half at 12 cycles. Each further cycle makes it about five times longer, and a run
+of ``np_end`` at 13 cycles, outside CI, passed in 8 minutes. abc pdr had not converged on the safety properties after five minutes, so
 they are bounded as well.
 
 Results
