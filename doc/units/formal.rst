@@ -178,7 +178,7 @@ the safety properties or the time property, so each proof asserts only its own.
 A stalled cycle is one in which the rewriter is ready for a command and the abort path for an
 abort, yet the tracker offers neither, and no piece leaves toward the far egress and no timeout
 log toward the error unit. Anything handed on ends a run of stalls. The worst run of 3 is the
-service path's own latency: a piece that times out with a tick is marked in the next cycle, and
+service path's own latency. A piece that times out with a tick is marked in the next cycle, and
 the service picker and look stage take two more before the command is offered. Counting runs
 keeps the bound apart from how busy the rewriter is and from how much work lies ahead of the
 request. A stream of timeouts, for example, leaves one stalled cycle after each command while
@@ -238,12 +238,13 @@ stay in ``dv/known_failures.txt`` until it is mended:
 
 All five proofs are bounded at 12 cycles. The tracker takes its first request in cycle 1, so up
 to 11 requests arrive. A sixth run (``np_end_cover``, same wrapper, cover mode, 13 cycles)
-reaches an abort of a request that arrived expired in step 3, a status end in step 8, the end of a forwarded read and of an engine
-read in step 9, and a drop and the end of a read of several pieces in step 12. The proofs at 12
-cycles therefore stop one cycle short of the first split read's end. The safety proof takes about
-a minute and a half at 12 cycles. Each further cycle makes it about five times longer, and a run
-of ``np_end`` at 13 cycles, outside CI, passed in 8 minutes. abc pdr had not converged on the safety properties after five minutes, so
-they are bounded as well.
+reaches an abort of a request that arrived expired in step 3, a status end in step 8, the end of
+a forwarded read and of an engine read in step 9, and a drop and the end of a read of several
+pieces in step 12. The proofs at 12 cycles therefore stop one cycle short of the first split
+read's end. The safety proof takes about a minute and a half at 12 cycles. Each further cycle
+makes it about five times longer, and a run of ``np_end`` at 13 cycles, outside CI, passed in 8
+minutes. abc pdr had not converged on the safety properties after five minutes, so they are
+bounded as well.
 
 Results
 -------
