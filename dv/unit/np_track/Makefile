@@ -3,6 +3,7 @@
 # and is left out of the default run because it takes over ten minutes.
 
 REPO := $(abspath ../../..)
+include $(REPO)/tools/tools.mk
 BUILD_DIR ?= $(REPO)/build/unit/np_track
 CONFIGS ?= tags256 tags32 tags512
 QUAR_LOG2 ?= 14
@@ -24,7 +25,7 @@ TESTS_tags512 := $(TESTS_common) test_flush_512_tags_in_400_cycles test_far_down
 
 JOBS ?= 3
 
-.PHONY: all $(CONFIGS) timeout64 atomics
+.PHONY: all $(CONFIGS) timeout64 atomics sim-test
 
 # The builds are independent, so they run side by side
 all:

@@ -98,7 +98,7 @@ every test with its verdict and first failure message.
 | `make test` | unit testbenches and the top-level cocotb regression, assertions on |
 | `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the active rows of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
-| `make formal` | the SymbiYosys proofs of the lock stage, the egress and translation at small sizes (`doc/units/formal.rst`) |
+| `make formal` | the SymbiYosys proofs of the lock stage, the egress, translation and the tracker at small sizes (`doc/units/formal.rst`) |
 | `make coverage` | the top-level suite again with line and branch coverage, checked against 90% of the RTL's lines and branches and the cover point goals of the test plan |
 | `make -C dv targets` | the throughput, latency and rate measurements |
 | `make -C dv params-ends` | the tests of `ENDS_TESTS` in `dv/Makefile` at both ends of every parameter range |
@@ -186,12 +186,21 @@ because the reset value that each drops is never read.
 `make formal` proves the lock stage's line ownership, same-line order and
 that nothing is lost or duplicated to depth 14 at 8 entries, that a posted
 write waits at most 9 beats behind other classes at the egress (unbounded),
-and the translated range of translation to depth 10. The protocol model
-passed all 23 of its runs before the lock and atomic RTL was written
-(`make model`, about five minutes) and was not run again. `make test`
-passed all 424 of its test cases in the last `.ci/run`, and
-`dv/known_failures.txt` lists no test, only four cover points. `make lint`
-and `make elab` are clean.
+the translated range of translation to depth 10, and at the tracker with 32
+tags, to depth 12, that every accepted request gets at most one end and only
+while it is open. An expired request is proved to end with no run of more
+than 3 stalled cycles only when no age tick falls in a cycle that issues a
+piece, the far egress is always ready and completions leave a lane free. The
+three proofs without one of these conditions fail, each on a fault of the
+tracker listed below. The protocol model passed all 23 of its runs before the
+lock and atomic RTL was written (`make model`, about five minutes) and was not
+run again. `make test` passed all 424 of its test cases in the last `.ci/run`.
+The tracker's new assertion `a_trk_end_in_time` has since made two top-level
+timeout tests fail, and two more stop with their simulation (late ticks,
+below). `dv/known_failures.txt` lists these four tests and three tracker
+proofs. `make lint` and `make elab` are clean.
+`dv/known_failures.txt` lists these four tests and three tracker
+proofs, and four cover points. `make lint` and `make elab` are clean.
 Outside CI, the 94 top-level tests passed on Verilator with every module at
 start seed 2 and again at start seed 3, and on the simulator of `tools/`
 from each module's own start seed. Every unit testbench passed on Verilator
@@ -213,13 +222,16 @@ Each line gives the issue and its reason.
   paths are unbuffered fan-outs, which the layout estimate closes to within a
   few picoseconds. Three attempts each were made on the ordering queue and
   the egress.
+- The design is large: the last synthesis of the whole design gave 1.41
   million cells and 350,000 registers, with the tracker's per-tag records still
   in flops. The tracker now keeps the requester fields of its records in RAM,
   and by unit synthesis a request path has about 79,000 flops, most of them the
   atomic engine's per-entry state (25,000), the tracker's per-tag state
-  (23,000) and the parked requests with their operands (21,000).
-- The formal proofs do not cover the invariant that every accepted
-  non-posted request gets exactly one completion within the timeout bound,
+- The tracker's proofs of one end per request are bounded at depth 12, one
+  cycle short of the first end of a read cut into pieces, leave out a
+  requester side going down, and do not bound how much work can be handed on
+  ahead of an expired request. The lock-stage proof is bounded at
+  depth 14.
   and the lock-stage proof is bounded at depth 14.
 - Fourteen bins of four cover points of the test plan are never hit, because
   no test sends what they need. These are malformed TLPs, controller errors,
