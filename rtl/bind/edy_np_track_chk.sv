@@ -43,7 +43,6 @@ module edy_np_track_chk
     input logic      atm_trk_rd_valid,
     input split_in_t atm_trk_rd,
     input logic      trk_atm_rd_ready,
-    input logic      trk_atm_orphan,
 
     // Tracker internals
     input logic                     issue,
@@ -346,7 +345,7 @@ module edy_np_track_chk
       if (trk_lck_take) begin
         trk_open[lck_trk_np.req.hdr.tag] <= 1'b1;
         trk_ended[lck_trk_np.req.hdr.tag] <= 1'b0;
-        trk_orphan[lck_trk_np.req.hdr.tag] <= trk_atm_orphan || err_trk_req_down;
+        trk_orphan[lck_trk_np.req.hdr.tag] <= lck_trk_np.orphan || err_trk_req_down;
         trk_shadow[lck_trk_np.req.hdr.tag] <= trk_shadow[lck_trk_np.req.hdr.tag] ||
                                               trk_orphan[lck_trk_np.req.hdr.tag];
         trk_req_id[lck_trk_np.req.hdr.tag] <= lck_trk_np.req.hdr.req_id;
@@ -431,7 +430,6 @@ bind edy_np_path edy_np_track_chk #(
     .atm_trk_rd_valid   (atm_trk_rd_valid),
     .atm_trk_rd         (atm_trk_rd),
     .trk_atm_rd_ready   (trk_atm_rd_ready),
-    .trk_atm_orphan     (trk_atm_orphan),
     .issue              (u_trk.u_split.issue),
     .alloc_tag          (u_trk.u_split.alloc_tag),
     .tag_alloc_q        (u_trk.tag_alloc_q),

@@ -376,7 +376,6 @@ module edy_np_track_formal
   logic [REG_DATA_W-1:0] regs_rdata;
   err_evt_t [N_SLOT-1:0] err_evt;
   rw_wr_t rw_wr;
-  logic atm_orphan;
   logic atm_log_ok;
 
   edy_np_track #(
@@ -393,8 +392,6 @@ module edy_np_track_formal
       .atm_trk_rd_valid   (atm_valid),
       .atm_trk_rd         (atm_rd),
       .trk_atm_rd_ready   (atm_ready),
-      .atm_accept         (1'b0),
-      .trk_atm_orphan     (atm_orphan),
       .trk_atm_end        (engine_end),
       .atm_trk_done       (1'b0),
       .atm_trk_done_win   ('0),
