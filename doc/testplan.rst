@@ -114,6 +114,12 @@ Top-level tests
    * - Every row of the classification table, with its error counter
      - ``test_error_table``
      - ``plan.rx.kind_x_dest``, ``plan.rx.error``
+   * - Host B's malformed and controller-discarded requests, malformed and rejected Swaps, an unknown requester ID and a far side A that cannot take requests
+     - ``test_error_table_side_b``
+     - ``plan.rx.kind_x_dest``, ``plan.rx.error_x_side``
+   * - Completions of host B marked with ``err`` or malformed are logged once, as RX discard or malformed
+     - ``test_completion_discard_side_b``
+     - ``plan.rx.kind_x_dest``
    * - A malformed TLP in slot 1 or slot 0 beside a good one
      - ``test_second_tlp_malformed``
      - ``plan.rx.segments``

@@ -6,7 +6,7 @@ from model import Err, Kind, Tlp, atomic, mem_read, mem_write, message
 from model.regs import REG_CPL_TIMEOUT, REG_CTRL, REG_ERR_COUNT, REG_ERR_FIRST, REG_ERR_HDR_LOG, REG_RID_BASE
 from model.tlp import (CPL_CA, CPL_SC, CPL_UR, FMT_3DW_DATA, FMT_3DW_NODATA, TYPE_CFG0, TYPE_CPL, TYPE_IO,
                        TYPE_MEM_LOCK)
-from bench import HOST_ID, NtbTest, case, random_bytes
+from bench import FAR, HOST_ID, NtbTest, case, random_bytes
 from responders import Completer, CompletionCatcher
 
 WIN = 1
@@ -19,14 +19,16 @@ DROPPED = "dropped"
 
 class ErrorBase(NtbTest):
     host_options = {"a": {"max_payload": 1}, "b": {"max_payload": 2}}
+    # host whose requests are checked
+    side = "a"
 
     async def setup(self, tags=64):
-        self.translated, self.memory = await self.map_window("a", WIN, WIN_OFFSET, WIN_LOG2)
+        self.translated, self.memory = await self.map_window(self.side, WIN, WIN_OFFSET, WIN_LOG2)
         await self.quiet()
         self.tags = list(range(32, 32 + tags))
         self.next_tag = 0
-        self.completer = Completer(self, "b")
-        self.catcher = CompletionCatcher(self, "a", self.tags)
+        self.completer = Completer(self, FAR[self.side])
+        self.catcher = CompletionCatcher(self, self.side, self.tags)
 
     def tag(self):
         tag = self.tags[self.next_tag % len(self.tags)]
@@ -38,12 +40,38 @@ class ErrorBase(NtbTest):
         code = 7 if bar is None else {0: 0, 2: 2, 4: 4}[bar]
         return self.env.ctl[side].send(RxTlpItem(words=list(words), bar=code, err=err))
 
-    async def counts(self, side="a"):
+    async def counts(self, side=None):
+        side = side or self.side
         return [await self.reg_read(side, REG_ERR_COUNT + 4 * typ) for typ in range(12)]
 
     def finish(self):
         self.completer.detach()
         self.catcher.detach()
+
+    async def one(self, name, tlp, bar, err, typ, outcome):
+        before = await self.counts()
+        tag = self.tag()
+        if isinstance(tlp, Tlp):
+            if not tlp.is_cpl:
+                tlp = tlp.copy(tag=tag)
+            item = self.send_words(self.side, tlp.to_words(), bar, err)
+        else:
+            words = list(tlp)
+            words[2] = (words[2] & ~0xFF00) | (tag & 0xFF) << 8
+            item = self.send_words(self.side, words, bar, err)
+        await self.sent(item)
+        await self.env.quiesce(timeout=20000, credits=False)
+        got = self.catcher.got[tag]
+        if outcome in (CPL_UR, CPL_CA, CPL_SC):
+            assert got, f"{name}: no completion"
+            assert got[-1][0].status == outcome, f"{name}: completion status {got[-1][0].status}, {outcome} expected"
+        else:
+            assert not got, f"{name}: completed with status {got[0][0].status}, none expected"
+        after = await self.counts()
+        changed = {t: after[t] - before[t] for t in range(12) if after[t] != before[t]}
+        expected = {int(typ): 1} if typ is not None else {}
+        assert changed == expected, f"{name}: error counters moved by {changed}, {expected} expected"
+        self.assert_model()
 
 
 @case("test_error_table", timeout_us=30000)
@@ -151,31 +179,6 @@ class ErrorTable(ErrorBase):
         await self.quiet()
         self.finish()
         self.check_credits()
-
-    async def one(self, name, tlp, bar, err, typ, outcome):
-        before = await self.counts()
-        tag = self.tag()
-        if isinstance(tlp, Tlp):
-            if not tlp.is_cpl:
-                tlp = tlp.copy(tag=tag)
-            item = self.send_words("a", tlp.to_words(), bar, err)
-        else:
-            words = list(tlp)
-            words[2] = (words[2] & ~0xFF00) | (tag & 0xFF) << 8
-            item = self.send_words("a", words, bar, err)
-        await self.sent(item)
-        await self.env.quiesce(timeout=20000, credits=False)
-        got = self.catcher.got[tag]
-        if outcome in (CPL_UR, CPL_CA, CPL_SC):
-            assert got, f"{name}: no completion"
-            assert got[-1][0].status == outcome, f"{name}: completion status {got[-1][0].status}, {outcome} expected"
-        else:
-            assert not got, f"{name}: completed with status {got[0][0].status}, none expected"
-        after = await self.counts()
-        changed = {t: after[t] - before[t] for t in range(12) if after[t] != before[t]}
-        expected = {int(typ): 1} if typ is not None else {}
-        assert changed == expected, f"{name}: error counters moved by {changed}, {expected} expected"
-        self.assert_model()
 
 
 @case("test_second_tlp_malformed", timeout_us=5000)
@@ -288,4 +291,112 @@ class LengthAgainstEopBesideNextTlp(ErrorBase):
             assert landed == before[offset:offset + 20], f"{name} at {0x800 + offset:#x} landed as {landed.hex()}"
         count = await self.reg_read("a", REG_ERR_COUNT + 4 * Err.MALFORMED)
         assert count == len(bad), f"{count} malformed TLPs counted, {len(bad)} sent"
+        self.finish()
+
+
+@case("test_error_table_side_b", timeout_us=20000)
+class ErrorTableSideB(ErrorBase):
+    """Rows of the table for requests of host B: malformed and controller-discarded requests,
+    Swaps that are malformed or rejected, an unsupported request cut by the controller, an
+    unknown requester ID and a far side A that cannot take requests. Each is counted by its own
+    counter on side B."""
+
+    side = "b"
+
+    async def scenario(self):
+        await self.setup()
+        bar0 = self.bar("b", 0)
+        bar2 = self.bar("b", 2) + WIN_OFFSET
+        outside = bar2 + (1 << WIN_LOG2) + 0x1000
+
+        def read(address, nbytes=4, **fields):
+            return mem_read(address, nbytes, HOST_ID, 0, **fields)
+
+        def write(address, data, **fields):
+            return mem_write(address, data, HOST_ID, 0, **fields)
+
+        short = write(bar2 + 0x100, bytes(16))
+        short.data = short.data[:12]
+        io_read = Tlp(fmt=FMT_3DW_NODATA, typ=TYPE_IO, length=1, req_id=HOST_ID, first_be=0xF, addr=0x1000)
+        cases = [
+            ("length against payload", short, 2, False, Err.MALFORMED, DROPPED),
+            ("over max payload", write(bar2 + 0x200, bytes(1024)), 2, False, Err.MALFORMED, DROPPED),
+            ("Swap misaligned", atomic(Kind.SWAP, bar2 + 0x44, bytes(8)), 2, False, Err.MALFORMED, NO_COMPLETION),
+            ("Swap of 12 bytes", atomic(Kind.SWAP, bar2 + 0x40, bytes(12)), 2, False, Err.MALFORMED,
+             NO_COMPLETION),
+            ("controller err on a write", write(bar2 + 0x300, bytes(64)), 2, True, Err.RX_DISCARD, DROPPED),
+            ("controller err on an I/O read", io_read, None, True, Err.RX_DISCARD, NO_COMPLETION),
+            ("Swap to BAR0", atomic(Kind.SWAP, bar0 + 0x10, bytes(4)), 0, False, Err.UNSUPPORTED, CPL_UR),
+            ("Swap outside every window", atomic(Kind.SWAP, outside, bytes(8)), 2, False, Err.UNSUPPORTED,
+             CPL_UR),
+            ("good Swap", atomic(Kind.SWAP, bar2 + 0x80, bytes(8)), 2, False, None, CPL_SC),
+        ]
+        for name, tlp, bar, err, typ, outcome in cases:
+            await self.one(name, tlp, bar, err, typ, outcome)
+
+        # requester ID check of side B
+        await self.reg_write("b", REG_RID_BASE, 1 << 31 | HOST_ID)
+        await self.reg_write("b", REG_CTRL, 1)
+        stranger = 0x0456
+        await self.one("unknown requester ID", read(bar2 + 0x600).copy(req_id=stranger), 2, False,
+                       Err.UNKNOWN_RID, CPL_UR)
+        await self.one("unknown requester ID, write", write(bar2 + 0x600, bytes(4)).copy(req_id=stranger), 2,
+                       False, Err.UNKNOWN_RID, DROPPED)
+        await self.one("known requester ID", read(bar2 + 0x600), 2, False, None, CPL_SC)
+        await self.reg_write("b", REG_CTRL, 0)
+
+        # side A unable to take requests
+        ctl_a = self.env.ctl["a"]
+        ctl_a.override_cfg(bus_master_en=0)
+        await self.cycles(8)
+        await self.one("far Bus Master Enable clear", read(bar2 + 0x700), 2, False, Err.PEER_DOWN, CPL_CA)
+        await self.one("far Bus Master Enable clear, write", write(bar2 + 0x700, bytes(4)), 2, False,
+                       Err.PEER_DOWN, DROPPED)
+        ctl_a.clear_override()
+        ctl_a.set_link(0)
+        await self.cycles(50)
+        await self.one("far link down", read(bar2 + 0x700), 2, False, Err.PEER_DOWN, CPL_CA)
+        ctl_a.set_link(1)
+        await self.cycles(200)
+        await self.one("far link back", read(bar2 + 0x700), 2, False, None, CPL_SC)
+
+        await self.quiet()
+        self.finish()
+        self.check_credits()
+
+
+@case("test_completion_discard_side_b", timeout_us=5000)
+class CompletionDiscardSideB(ErrorBase):
+    """Completions of host B that the controller marks with err, or whose length disagrees with
+    their payload, are dropped at their end and logged as RX discard or malformed. They never
+    reach the completion checks, so none is also logged as an unexpected completion."""
+
+    side = "b"
+
+    async def scenario(self):
+        await self.setup()
+        self.failed = []
+        bdf = self.bdf("b")
+
+        def completion(with_data, **fields):
+            fmt = FMT_3DW_DATA if with_data else FMT_3DW_NODATA
+            values = dict(fmt=fmt, typ=TYPE_CPL, length=int(with_data), req_id=bdf, tag=0x66, cpl_id=HOST_ID,
+                          byte_count=4, data=bytes(4) if with_data else b"")
+            values.update(fields)
+            return Tlp(**values)
+
+        cases = [
+            ("controller err on a completion", completion(False), None, True, Err.RX_DISCARD, DROPPED),
+            ("controller err on a completion with data", completion(True), None, True, Err.RX_DISCARD, DROPPED),
+            ("completion length against payload", completion(True, length=2), None, False, Err.MALFORMED,
+             DROPPED),
+        ]
+        for case_row in cases:
+            # later rows still run after a failure, to report every row
+            try:
+                await self.one(*case_row)
+            except AssertionError as error:
+                self.failed.append(str(error))
+        assert not self.failed, f"{len(self.failed)} rows failed: " + "; ".join(self.failed)
+        await self.quiet()
         self.finish()
