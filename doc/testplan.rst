@@ -75,6 +75,9 @@ Top-level tests
    * - Unexpected and inconsistent completions
      - ``test_read_unexpected_and_bad_completions``
      - ``plan.rx.error`` (UNEXP_CPL, BAD_CPL)
+   * - Reads of host B answered by host A with a wrong byte count, a wrong lower address, UR and no completion at a 1 us timeout, counted on side A
+     - ``test_read_errors_from_host_a``
+     - ``plan.rx.error_x_side``
    * - A window disabled with 100 reads in flight, in-flight count
      - ``test_window_disable_100_reads``
      -

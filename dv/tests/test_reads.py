@@ -4,7 +4,7 @@ from env.controller import Policy
 from model import Err, Kind, Tlp
 from model.regs import REG_ERR_COUNT, REG_ERR_STATUS, WIN_OFS_CTRL, WIN_OFS_INFLIGHT, win_reg
 from model.tlp import CPL_CA, CPL_CRS, CPL_SC, CPL_UR, FMT_3DW_DATA, TYPE_CPL
-from bench import SIDES, NtbTest, case, random_bytes
+from bench import FAR, SIDES, NtbTest, case, random_bytes
 from responders import Completer, CompletionCatcher
 
 WIN = 1
@@ -17,22 +17,23 @@ SIZES = [1, 2, 3, 4, 5, 7, 8, 12, 16, 31, 32, 60, 64, 65, 100, 127, 128, 129, 20
 
 class ReadBase(NtbTest):
     max_tags = 256
+    requester = "a"
 
     async def setup_reads(self, tags=None, **completer_options):
-        self.translated, self.memory = await self.map_window("a", WIN, WIN_OFFSET, WIN_LOG2)
+        self.translated, self.memory = await self.map_window(self.requester, WIN, WIN_OFFSET, WIN_LOG2)
         self.memory[:1 << WIN_LOG2] = random_bytes(self.rng, 1 << WIN_LOG2)
         await self.quiet()
         count = tags if tags is not None else min(self.max_tags, self.env.params.n_tag)
         self.tags = list(range(FIRST_TAG, FIRST_TAG + count))
-        self.completer = Completer(self, "b", **completer_options)
-        self.catcher = CompletionCatcher(self, "a", self.tags)
+        self.completer = Completer(self, FAR[self.requester], **completer_options)
+        self.catcher = CompletionCatcher(self, self.requester, self.tags)
         self.expect = {}
 
     def issue(self, offset, count, tag, **options):
         self.catcher.got[tag] = []
         self.expect[tag] = (offset, count)
-        tlp = self.window_read_tlp("a", WIN_OFFSET + offset, count, tag)
-        return self.send("a", tlp, bar=2, **options)
+        tlp = self.window_read_tlp(self.requester, WIN_OFFSET + offset, count, tag)
+        return self.send(self.requester, tlp, bar=2, **options)
 
     async def wait_done(self, tags, timeout=100000):
         ok = await self.env.engine.wait_until(lambda: self.catcher.all_done(tags), timeout)

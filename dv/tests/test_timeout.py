@@ -1,8 +1,8 @@
 """Completion timeout: its bounds in cycles, where it counts from, and tag quarantine."""
 
-from model import CYCLES_PER_US, Err
+from model import CYCLES_PER_US, Err, Tlp
 from model.regs import REG_CPL_TIMEOUT, REG_ERR_COUNT
-from model.tlp import CPL_CA
+from model.tlp import CPL_CA, CPL_SC, CPL_UR, FMT_3DW_DATA, TYPE_CPL
 from bench import case
 from test_reads import ReadBase
 
@@ -102,3 +102,60 @@ class R2TimedOutTagReuse(TimeoutBase):
         await self.quiet()
         self.finish()
 
+
+
+@case("test_read_errors_from_host_a", timeout_us=10000)
+class ReadErrorsFromHostA(TimeoutBase):
+    """Host B reads node A, and host A answers one read well, one with a wrong byte count, one
+    with a wrong lower address and one with UR, and leaves a last one unanswered past a 1 us
+    timeout. The errors are counted on side A, where the bridge issued the reads."""
+
+    requester = "b"
+
+    async def scenario(self):
+        await self.setup_reads(tags=5, hold=True, mode="rcb")
+        for index, tag in enumerate(self.tags[:4]):
+            self.issue(0x1000 * (index + 1), 128, tag)
+        await self.env.engine.wait_until(lambda: len(self.completer.reads) == 4, 5000)
+        by_index = {((p.tlp.addr - self.translated) >> 12) - 1: p for p in self.completer.reads}
+        good, wrong_count, wrong_lower, refused = (by_index[index] for index in range(4))
+        before_a = [await self.reg_read("a", REG_ERR_COUNT + 4 * typ) for typ in range(12)]
+        before_b = [await self.reg_read("b", REG_ERR_COUNT + 4 * typ) for typ in range(12)]
+
+        def cpl(pending, byte_count, lower):
+            return Tlp(fmt=FMT_3DW_DATA, typ=TYPE_CPL, length=32, req_id=self.bdf("a"), tag=pending.tlp.tag,
+                       status=CPL_SC, byte_count=byte_count, addr=lower, data=bytes(self.memory[:128]))
+
+        # bad completions and a status
+        self.completer.send_raw(cpl(wrong_count, 96, 0))
+        self.completer.send_raw(cpl(wrong_lower, 128, 0x10))
+        wrong_count.dropped = wrong_lower.dropped = True
+        for chunk in refused.chunks:
+            chunk.status = CPL_UR
+        await self.completer.release()
+        await self.wait_done(self.tags[:4])
+        expected = [CPL_SC, CPL_CA, CPL_CA, CPL_UR]
+        for tag, status in zip(self.tags[:4], expected):
+            assert self.catcher.status(tag) == status, f"read tag {tag} ended with {self.catcher.status(tag)}"
+        self.check_data(self.tags[:1])
+
+        # no answer at 1 us, then a late one
+        await self.reg_write("b", REG_CPL_TIMEOUT, 1)
+        silent = self.tags[4]
+        item = self.issue(0x6000, 64, silent)
+        await self.wait_done([silent], timeout=2000)
+        self.check_window([silent], [item], 1)
+        await self.completer.release()
+        await self.cycles(200)
+        assert len(self.catcher.got[silent]) == 1, "the late completion reached host B"
+        await self.reg_write("b", REG_CPL_TIMEOUT, 50000)
+        await self.quiet()
+
+        after_a = [await self.reg_read("a", REG_ERR_COUNT + 4 * typ) for typ in range(12)]
+        after_b = [await self.reg_read("b", REG_ERR_COUNT + 4 * typ) for typ in range(12)]
+        moved_a = {Err(typ).name: after_a[typ] - before_a[typ] for typ in range(12) if after_a[typ] != before_a[typ]}
+        moved_b = {Err(typ).name: after_b[typ] - before_b[typ] for typ in range(12) if after_b[typ] != before_b[typ]}
+        want_a = {"BAD_CPL": 2, "CPL_STATUS": 1, "CPL_TIMEOUT": 1, "UNEXP_CPL": 1}
+        assert moved_a == want_a, f"side A counted {moved_a}, {want_a} expected"
+        assert not moved_b, f"side B counted {moved_b}, nothing expected"
+        self.finish()
