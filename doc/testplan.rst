@@ -276,6 +276,9 @@ Top-level tests
    * - Every completion the far host can give an emulated read or a native atomic, poisoned AtomicOp, operand past the window end, far Bus Master Enable clear
      - ``test_atomic_error_table``
      - ``plan.atomic.mode_x_outcome``
+   * - The read of an emulated FetchAdd answered with a wrong byte count or lower address, then the same line again
+     - ``test_atomic_emulated_bad_completion``
+     - ``plan.atomic.mode_x_outcome``
    * - Timeout before read data, of a native atomic with atomics parked behind it (timed from acceptance, DR4), and after read data with the write held for credit
      - ``test_atomic_timeouts``
      - ``plan.atomic.outcome`` (timeout)

@@ -1,10 +1,10 @@
 """Errors of atomics through a window, link drops in the middle of an atomic, and reset."""
 
 from env.controller import Policy
-from model import Err, Kind
+from model import Err, Kind, Tlp
 from model.regs import REG_CPL_TIMEOUT, REG_ERR_COUNT
-from model.tlp import CPL_CA, CPL_CRS, CPL_SC, CPL_UR
-from bench import SIDES, case, random_bytes
+from model.tlp import CPL_CA, CPL_CRS, CPL_SC, CPL_UR, FMT_3DW_DATA, TYPE_CPL
+from bench import HOST_ID, SIDES, case, random_bytes
 from responders import CompletionCatcher
 from test_atomics import DIRECT, FABRIC, LINE, OFFSET_OF, AtomicBase, operands
 
@@ -370,6 +370,53 @@ class AtomicResetMidTraffic(AtomicBase):
         await self.wait([tag for tag, _, _ in tags])
         for tag, offset, payload in tags:
             self.check_old(tag, self.expect("a", DIRECT, offset, Kind.FETCHADD, payload))
+        await self.quiet()
+        self.check_far_memory()
+        self.finish()
+
+
+@case("test_atomic_emulated_bad_completion", timeout_us=20000)
+class AtomicEmulatedBadCompletion(ErrorBase):
+    """Host B answers the read of an emulated FetchAdd with a wrong byte count, and that of
+    another with a wrong lower address. Each ends with Completer Abort toward host A, writes
+    nothing and is counted as a bad completion on side B. A FetchAdd on the same line afterwards
+    returns the untouched value, so the lock was released."""
+
+    async def scenario(self):
+        await self.setup(hold=True)
+        far_host = self.far_hosts["a"]
+        before = await self.counts()
+
+        def completion(read, **changes):
+            size = 4 * read.len_dw
+            fields = dict(fmt=FMT_3DW_DATA, typ=TYPE_CPL, tc=read.tc, attr=read.attr, length=read.len_dw,
+                          req_id=read.req_id, tag=read.tag, cpl_id=HOST_ID, status=CPL_SC, byte_count=size,
+                          addr=read.addr & 0x7F, data=bytes(size))
+            fields.update(changes)
+            return Tlp(**fields)
+
+        cases = [(0x4000, "byte count 4", lambda read: dict(byte_count=4)),
+                 (0x4048, "lower address off by 8", lambda read: dict(addr=(read.addr ^ 8) & 0x7F))]
+        for offset, what, change in cases:
+            tag = self.issue(FABRIC, offset, Kind.FETCHADD, amount(3))
+            await self.wait_for(lambda: self.emulated_reads(far_host, offset), "the read never reached host B")
+            pending = self.emulated_reads(far_host, offset)[0]
+            pending.dropped = True
+            far_host.send_raw(completion(pending.tlp, **change(pending.tlp)))
+            await self.wait([tag])
+            self.check_status(tag, CPL_CA, f"emulated FetchAdd whose read got a completion with {what}")
+            before = await self.counted(before, Err.BAD_CPL)
+        await self.cycles(200)
+        assert not far_host.writes, f"{len(far_host.writes)} writes reached host B after bad completions"
+
+        # same line again
+        far_host.hold = False
+        for offset, _, _ in cases:
+            payload = amount(5)
+            expected = self.expect("a", FABRIC, offset, Kind.FETCHADD, payload)
+            tag = self.issue(FABRIC, offset, Kind.FETCHADD, payload)
+            await self.wait([tag])
+            self.check_old(tag, expected, what="FetchAdd after a bad completion")
         await self.quiet()
         self.check_far_memory()
         self.finish()
