@@ -216,6 +216,9 @@ Top-level tests
    * - Boot handshake through scratchpad 3 both ways, all 16 scratchpads
      - ``test_scratchpad_boot_handshake``
      - ``plan.doorbell.reg``
+   * - Writes to ``SPAD_IN`` of one and two dwords are ignored on both sides
+     - ``test_scratchpad_in_read_only``
+     - ``plan.doorbell.reg_x_access``
    * - Random rings from both hosts, masks and status changed under traffic, MSI-X ready low for long stretches
      - ``test_doorbell_random_masks``
      - ``plan.msix.vector``, ``plan.msix.side``

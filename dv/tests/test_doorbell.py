@@ -453,3 +453,36 @@ class ErrorVector32(DoorbellBase):
         assert not [item for item in self.scoreboard.msix_items if item.vector != 32]
         self.detach()
         await self.quiet()
+
+
+@case("test_scratchpad_in_read_only", timeout_us=5000)
+class ScratchpadInReadOnly(DoorbellBase):
+    """Writes to SPAD_IN, of one dword and of two, are ignored. Every scratchpad keeps the value
+    written into its SPAD_OUT, on both sides, and no error is logged."""
+
+    async def scenario(self):
+        values = {side: [self.rng.getrandbits(32) for _ in range(16)] for side in SIDES}
+        errors = {side: await self.host(side).reg_read(REG_ERR_STATUS) for side in SIDES}
+        for side in SIDES:
+            for index, value in enumerate(values[side]):
+                await self.host(side).reg_write(REG_SPAD_OUT + 4 * index, value)
+
+        # writes to the far side's copy
+        for side in SIDES:
+            host = self.host(side)
+            for index in (0, 3, 15):
+                await host.reg_write(REG_SPAD_IN + 4 * index, ~values[FAR[side]][index])
+            await host.reg_write64(REG_SPAD_IN + 8, self.rng.getrandbits(64))
+        for side in SIDES:
+            await self.flush_host(side)
+
+        for side in SIDES:
+            host = self.host(side)
+            for index in range(16):
+                seen = await host.reg_read(REG_SPAD_IN + 4 * index)
+                assert seen == values[FAR[side]][index], f"SPAD_IN {index} of side {side} reads {seen:#x}"
+                seen = await host.reg_read(REG_SPAD_OUT + 4 * index)
+                assert seen == values[side][index], f"SPAD_OUT {index} of side {side} reads {seen:#x}"
+            status = await host.reg_read(REG_ERR_STATUS)
+            assert status == errors[side], f"ERR_STATUS of side {side} went from {errors[side]:#x} to {status:#x}"
+        await self.quiet()
