@@ -114,6 +114,9 @@ Top-level tests
    * - Link down in mid-TLP at source and destination, both sides
      - ``test_link_down_mid_tlp_both_sides``
      - ``plan.link.mid_tlp``
+   * - Link B drops while host B sends the completion of a 512-byte read, which ends with Completer Abort and is logged only as link down
+     - ``test_link_down_mid_completion``
+     - ``plan.rx.kind_x_dest``
    * - Every row of the classification table, with its error counter
      - ``test_error_table``
      - ``plan.rx.kind_x_dest``, ``plan.rx.error``

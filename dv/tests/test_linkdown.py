@@ -1,10 +1,10 @@
 """Link-down containment on either side."""
 
 from env.controller import Policy
-from model import Err
-from model.regs import REG_ERR_STATUS, REG_ID
-from model.tlp import CPL_CA
-from bench import FAR, SIDES, case, random_bytes
+from model import Err, Tlp
+from model.regs import REG_ERR_COUNT, REG_ERR_STATUS, REG_ID
+from model.tlp import CPL_CA, CPL_SC, FMT_3DW_DATA, TYPE_CPL
+from bench import FAR, HOST_ID, SIDES, case, random_bytes
 from test_posted import WIN_OFFSET, PostedBase
 from test_reads import WIN_OFFSET as READ_OFFSET
 from test_reads import ReadBase
@@ -185,3 +185,53 @@ class LinkDownMidTlpBothSides(LinkDropBase):
             await self.quiet(timeout=60000)
             self.check_memory([source])
             await self.check_far_alive(source)
+
+
+@case("test_link_down_mid_completion", timeout_us=10000)
+class LinkDownMidCompletion(ReadBase):
+    """Link B drops while host B sends the completion of a 512-byte read of host A. The cut
+    completion is dropped and logged as link down along with the drop, and never as an unexpected
+    or bad completion. The read ends with Completer Abort, and a read after the link returns gets
+    its data."""
+
+    host_options = {"a": {"max_payload": 2}, "b": {"max_payload": 2}}
+
+    async def scenario(self):
+        await self.setup_reads(tags=2, hold=True)
+        first, second = self.tags
+        self.issue(0x1000, 512, first)
+        ok = await self.env.engine.wait_until(lambda: len(self.completer.reads) == 1, 5000)
+        assert ok, "the read never reached host B"
+        pending = self.completer.reads[0]
+        pending.dropped = True
+        read = pending.tlp
+        before = [await self.reg_read("b", REG_ERR_COUNT + 4 * typ) for typ in range(12)]
+
+        # completion cut halfway
+        ctl_b = self.env.ctl["b"]
+        cpl = Tlp(fmt=FMT_3DW_DATA, typ=TYPE_CPL, length=128, req_id=read.req_id, tag=read.tag, cpl_id=HOST_ID,
+                  status=CPL_SC, byte_count=512, addr=read.addr & 0x7F, data=bytes(self.memory[0x1000:0x1200]))
+        item = self.send("b", cpl, stall=0.8)
+        ok = await self.env.engine.wait_until(lambda: ctl_b.rx_current is item and ctl_b.rx_position >= 64, 5000)
+        assert ok, f"the completion was not cut (sent in cycles {item.start_cycle}..{item.end_cycle})"
+        ctl_b.set_link(0)
+        down = self.cycle
+        await self.wait_done([first], timeout=2 * CONTAINMENT)
+        assert self.catcher.status(first) == CPL_CA, f"the cut read ended with {self.catcher.status(first)}"
+        ended = self.catcher.got[first][-1][1] - down
+        assert ended <= CONTAINMENT, f"the cut read ended {ended} cycles after the link drop"
+        assert len(self.catcher.got[first]) == 1, "the cut read got data and an abort"
+
+        # link back
+        await self.cycles(100)
+        ctl_b.set_link(1)
+        await self.cycles(200)
+        self.completer.hold = False
+        self.issue(0x1200, 64, second)
+        await self.wait_done([second])
+        self.check_data([second])
+        await self.quiet()
+        after = [await self.reg_read("b", REG_ERR_COUNT + 4 * typ) for typ in range(12)]
+        moved = {Err(typ).name: after[typ] - before[typ] for typ in range(12) if after[typ] != before[typ]}
+        assert moved == {"LINK_DOWN": 2}, f"side B counted {moved}, two link-down errors expected"
+        self.finish()
