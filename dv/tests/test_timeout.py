@@ -103,7 +103,6 @@ class R2TimedOutTagReuse(TimeoutBase):
         self.finish()
 
 
-
 @case("test_read_errors_from_host_a", timeout_us=10000)
 class ReadErrorsFromHostA(TimeoutBase):
     """Host B reads node A, and host A answers one read well, one with a wrong byte count, one
@@ -116,9 +115,10 @@ class ReadErrorsFromHostA(TimeoutBase):
         await self.setup_reads(tags=5, hold=True, mode="rcb")
         for index, tag in enumerate(self.tags[:4]):
             self.issue(0x1000 * (index + 1), 128, tag)
-        await self.env.engine.wait_until(lambda: len(self.completer.reads) == 4, 5000)
+        ok = await self.env.engine.wait_until(lambda: len(self.completer.reads) == 4, 5000)
+        assert ok, f"{len(self.completer.reads)} of 4 reads reached host A"
         by_index = {((p.tlp.addr - self.translated) >> 12) - 1: p for p in self.completer.reads}
-        good, wrong_count, wrong_lower, refused = (by_index[index] for index in range(4))
+        wrong_count, wrong_lower, refused = (by_index[index] for index in range(1, 4))
         before_a = [await self.reg_read("a", REG_ERR_COUNT + 4 * typ) for typ in range(12)]
         before_b = [await self.reg_read("b", REG_ERR_COUNT + 4 * typ) for typ in range(12)]
 
