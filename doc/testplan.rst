@@ -75,6 +75,9 @@ Top-level tests
    * - Unexpected and inconsistent completions
      - ``test_read_unexpected_and_bad_completions``
      - ``plan.rx.error`` (UNEXP_CPL, BAD_CPL)
+   * - Reads of host B answered by host A with a wrong byte count, a wrong lower address, UR and no completion at a 1 us timeout, counted on side A
+     - ``test_read_errors_from_host_a``
+     - ``plan.rx.error_x_side``
    * - A window disabled with 100 reads in flight, in-flight count
      - ``test_window_disable_100_reads``
      -
@@ -135,9 +138,18 @@ Top-level tests
    * - Link down in mid-TLP at source and destination, both sides
      - ``test_link_down_mid_tlp_both_sides``
      - ``plan.link.mid_tlp``
+   * - Link B drops while host B sends the completion of a 512-byte read, which ends with Completer Abort and is logged only as link down
+     - ``test_link_down_mid_completion``
+     - ``plan.rx.kind_x_dest``
    * - Every row of the classification table, with its error counter
      - ``test_error_table``
      - ``plan.rx.kind_x_dest``, ``plan.rx.error``
+   * - Host B's malformed and controller-discarded requests, malformed and rejected Swaps, an unknown requester ID and a far side A that cannot take requests
+     - ``test_error_table_side_b``
+     - ``plan.rx.kind_x_dest``, ``plan.rx.error_x_side``
+   * - Completions of host B marked with ``err`` or malformed are logged once, as RX discard or malformed
+     - ``test_completion_discard_side_b``
+     - ``plan.rx.kind_x_dest``
    * - A malformed TLP in slot 1 or slot 0 beside a good one
      - ``test_second_tlp_malformed``
      - ``plan.rx.segments``
@@ -246,6 +258,9 @@ Top-level tests
    * - Boot handshake through scratchpad 3 both ways, all 16 scratchpads
      - ``test_scratchpad_boot_handshake``
      - ``plan.doorbell.reg``
+   * - Writes to ``SPAD_IN`` of one and two dwords are ignored on both sides
+     - ``test_scratchpad_in_read_only``
+     - ``plan.doorbell.reg_x_access``
    * - Random rings from both hosts, masks and status changed under traffic, MSI-X ready low for long stretches
      - ``test_doorbell_random_masks``
      - ``plan.msix.vector``, ``plan.msix.side``
@@ -305,6 +320,9 @@ Top-level tests
      - ``plan.atomic.outcome`` (link down)
    * - Every completion the far host can give an emulated read or a native atomic, poisoned AtomicOp, operand past the window end, far Bus Master Enable clear
      - ``test_atomic_error_table``
+     - ``plan.atomic.mode_x_outcome``
+   * - The read of an emulated FetchAdd answered with a wrong byte count or lower address, then the same line again
+     - ``test_atomic_emulated_bad_completion``
      - ``plan.atomic.mode_x_outcome``
    * - Timeout before read data, of a native atomic with atomics parked behind it (timed from acceptance, DR4), and after read data with the write held for credit
      - ``test_atomic_timeouts``
