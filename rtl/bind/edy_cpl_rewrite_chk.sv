@@ -143,7 +143,7 @@ bind edy_cpl_rewrite edy_cpl_rewrite_chk u_edy_cpl_rewrite_chk (
     .hdr_wdata        (hdr_wdata),
     .row_read         (row_read),
     .read_engine      (piece_engine_q),
-    .read_bank        (read_global[1:0]),
+    .read_bank        (read_bank),
     .bank_write       (bank_write),
     .read_valid_q     (read_valid_q),
     .read_to_engine   (u_rows.read_to_engine_q),

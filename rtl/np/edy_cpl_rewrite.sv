@@ -106,16 +106,23 @@ module edy_cpl_rewrite
     end
   end
 
-  // Bank writes are decoded here and performed a cycle later, so the RAM address pins
-  // start from flops. A row is read only after its piece has landed, which is later still.
+  // Bank writes are decoded here and performed a cycle later. A row is read only after its
+  // piece has landed, which is later still.
   logic [       N_BANK-1:0]                  write_bank;
   logic [       N_BANK-1:0][BANK_ADDR_W-1:0] write_addr;
   logic [       N_BANK-1:0]                  write_row;
   row_t [ROWS_PER_SLOT-1:0]                  lane0_row_w;
   logic [       N_BANK-1:0]                  bank_write;
-  logic [       N_BANK-1:0][BANK_ADDR_W-1:0] bank_write_addr;
   logic [       N_BANK-1:0]                  bank_write_row;
   row_t [       N_BANK-1:0]                  bank_write_data;
+  logic [       N_BANK-1:0][BANK_ADDR_W-1:0] bank_addr;
+  logic [       N_BANK-1:0][BANK_ADDR_W-1:0] bank_addr_q;
+
+  // The row read decision takes its own copy of the write flags, so the flags that load
+  // the macro pins stay off the path to the tracker's ready. The copy is marked keep
+  // because synthesis would otherwise join it with its twin.
+  (* keep *)
+  logic [       N_BANK-1:0]                  bank_busy_q;
 
   always_comb begin
     write_bank = '0;
@@ -134,13 +141,13 @@ module edy_cpl_rewrite
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_write      <= '0;
-      bank_write_addr <= '0;
-      bank_write_row  <= '0;
+      bank_write     <= '0;
+      bank_busy_q    <= '0;
+      bank_write_row <= '0;
     end else begin
-      bank_write      <= write_bank;
-      bank_write_addr <= write_addr;
-      bank_write_row  <= write_row;
+      bank_write     <= write_bank;
+      bank_busy_q    <= write_bank;
+      bank_write_row <= write_row;
     end
   end
 
@@ -227,8 +234,11 @@ module edy_cpl_rewrite
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                               row_read;
+  logic                               read_global_load;
+  logic     [           GLOBAL_W-1:0] read_global_next;
+  logic     [           GLOBAL_W-1:0] read_global_after;
   logic     [           GLOBAL_W-1:0] read_global_q;
-  logic     [           GLOBAL_W-1:0] read_global;
+  logic     [                    1:0] read_bank;
   logic     [        ROW_COUNT_W-1:0] row_count;
   logic                               read_valid_q;
 
@@ -346,7 +356,7 @@ module edy_cpl_rewrite
     // need no bank
     if (piece_valid_q && piece_q.action == ACT_FORWARD && !piece_rows_done_q &&
         (piece_to_engine_q || (32'(row_count) + 32'(read_valid_q) < ROW_DEPTH)) &&
-        (piece_engine_q || !bank_write[read_global[1:0]])) begin
+        (piece_engine_q || !bank_busy_q[read_bank])) begin
       row_read = 1'b1;
     end
   end
@@ -361,15 +371,33 @@ module edy_cpl_rewrite
     end
   end
 
-  assign read_global = read_global_q;
+  // Read row address
+  assign read_bank = read_global_q[1:0];
+  assign read_global_load = cmd_load || (row_read && !piece_done);
+  assign read_global_next = cmd_load ? global_row(trk_rw_cmd.slot, '0) : read_global_q + 1'b1;
+  assign read_global_after = read_global_load ? read_global_next : read_global_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_global_q <= '0;
-    end else if (cmd_load) begin
-      read_global_q <= global_row(trk_rw_cmd.slot, '0);
-    end else if (row_read && !piece_done) begin
-      read_global_q <= read_global_q + 1'b1;
+    end else if (read_global_load) begin
+      read_global_q <= read_global_next;
+    end
+  end
+
+  // Each bank gets its own address register, loaded with next cycle's write or read
+  // address, so the pins of a bank start from flops that drive no other bank
+  always_comb begin
+    for (int b = 0; b < N_BANK; b++) begin
+      bank_addr[b] = write_bank[b] ? write_addr[b] : BANK_ADDR_W'(read_global_after >> 2);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_addr_q <= '0;
+    end else begin
+      bank_addr_q <= bank_addr;
     end
   end
 
@@ -437,7 +465,7 @@ module edy_cpl_rewrite
       .clk              (clk),
       .rst_n            (rst_n),
       .bank_write       (bank_write),
-      .bank_write_addr  (bank_write_addr),
+      .bank_addr_q      (bank_addr_q),
       .bank_write_data  (bank_write_data),
       .frag_write_valid (trk_rw_wr.frag_valid),
       .frag_write_tail  (trk_rw_wr.frag_tail),
@@ -457,7 +485,7 @@ module edy_cpl_rewrite
       .piece_last_row   (piece_last_row),
       .read_engine_row_q(read_engine_row_q),
       .row_read         (row_read),
-      .read_global      (read_global),
+      .read_bank        (read_bank),
       .read_valid_q     (read_valid_q),
       .rw_tx_row_valid  (rw_tx_row_valid),
       .rw_tx_row        (rw_tx_row),

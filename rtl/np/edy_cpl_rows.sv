@@ -7,7 +7,6 @@ module edy_cpl_rows
     localparam int unsigned N_BANK      = 4,
     localparam int unsigned BANK_DEPTH  = N_TAG * SLOT_ROWS / N_BANK,
     localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH),
-    localparam int unsigned GLOBAL_W    = $clog2(N_TAG * SLOT_ROWS),
     localparam int unsigned TAG_IDX_W   = $clog2(N_TAG),
     localparam int unsigned ROW_DEPTH   = 8,
     localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1)
@@ -17,7 +16,7 @@ module edy_cpl_rows
 
     // Bank writes, registered by the rewriter
     input logic [N_BANK-1:0]                  bank_write,
-    input logic [N_BANK-1:0][BANK_ADDR_W-1:0] bank_write_addr,
+    input logic [N_BANK-1:0][BANK_ADDR_W-1:0] bank_addr_q,
     input row_t [N_BANK-1:0]                  bank_write_data,
 
     input logic                     frag_write_valid,
@@ -42,9 +41,9 @@ module edy_cpl_rows
     input logic [SLOT_ROW_W-1:0] piece_last_row,
     input row_t                  read_engine_row_q,
 
-    input  logic                row_read,
-    input  logic [GLOBAL_W-1:0] read_global,
-    output logic                read_valid_q,
+    input  logic       row_read,
+    input  logic [1:0] read_bank,
+    output logic       read_valid_q,
 
     output logic [ROWS_PER_SLOT-1:0] rw_tx_row_valid,
     output row_t [ROWS_PER_SLOT-1:0] rw_tx_row,
@@ -79,7 +78,7 @@ module edy_cpl_rows
 
   for (genvar b = 0; b < N_BANK; b++) begin : g_bank
     logic bank_read;
-    assign bank_read = row_read && !piece_engine_q && (read_global[1:0] == 2'(b));
+    assign bank_read = row_read && !piece_engine_q && (read_bank == 2'(b));
     edy_ram_sp #(
         .WIDTH(ROW_W),
         .DEPTH(BANK_DEPTH)
@@ -87,7 +86,7 @@ module edy_cpl_rows
         .clk      (clk),
         .ram_en   (bank_write[b] || bank_read),
         .ram_we   (bank_write[b]),
-        .ram_addr (bank_write[b] ? bank_write_addr[b] : BANK_ADDR_W'(read_global >> 2)),
+        .ram_addr (bank_addr_q[b]),
         .ram_wdata(bank_write_data[b]),
         .ram_rdata(bank_rdata[b])
     );
@@ -155,7 +154,7 @@ module edy_cpl_rows
         read_to_engine_q <= piece_to_engine_q;
         read_lock_idx_q  <= piece_lock_idx;
         read_poisoned_q  <= piece_poisoned;
-        read_bank_q      <= read_global[1:0];
+        read_bank_q      <= read_bank;
         read_row_q       <= piece_row_q;
         read_head_q      <= piece_head_frag;
         read_tail_q      <= piece_tail_frag;
