@@ -53,6 +53,29 @@ module edy_np_match
     logic [SLOT_ROW_W-1:0] next_row;
   } open_cpl_t;
 
+  // Last cycle's outcome of one lane, as a lookup lays it over the tag state
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+    logic             consume;
+    logic             ended;
+    logic             far_closed;
+    logic [9:0]       remaining;
+    logic [9:0]       rel_next;
+  } pending_t;
+
+  // What the header alone says about a completion, for a native atomic's tag (index 1)
+  // and for any other tag (index 0)
+  typedef struct packed {
+    logic [9:0]      bytes;
+    logic            is_cpld;
+    logic            end_row;
+    logic            end_high;
+    logic [1:0]      final_cpl;
+    logic [1:0]      final_ok;
+    logic [1:0][9:0] taken;
+  } cpl_shape_t;
+
   // A completion header carries more fields than the check needs
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [12:0] cpl_byte_count(input tlp_hdr_t h);
@@ -78,38 +101,54 @@ module edy_np_match
     ) == 13'(remaining)) && (remaining != '0);
   endfunction
 
-  function automatic chk_result_t check_cpl(input rx_hdr_t info, input logic in_range,
-                                            input chk_view_t view, input logic view_fits,
-                                            input logic [15:0] bdf, input logic rcb_128);
-    chk_result_t        result;
-    tlp_hdr_t           h;
-    logic               live;
-    logic        [12:0] byte_count;
-    logic        [10:0] len;
-    logic        [12:0] covered;
-    logic        [ 4:0] end_dw;
-    logic               geometry_ok;
+  function automatic cpl_shape_t shape_of(input rx_hdr_t info);
+    cpl_shape_t        shape;
+    tlp_hdr_t          h;
+    logic       [12:0] byte_count;
+    logic       [10:0] len;
+    logic       [ 4:0] end_dw;
+    h              = info.hdr;
+    byte_count     = cpl_byte_count(h);
+    len            = length_dw(h.length);
+    end_dw         = h.addr[6:2] + len[4:0];
+    shape.bytes    = cpl_bytes(h);
+    shape.is_cpld  = (info.kind == KIND_CPLD);
+    shape.end_row  = (end_dw[3:0] == '0);
+    shape.end_high = end_dw[4];
+    for (int n = 0; n < 2; n++) begin
+      logic [12:0] covered;
+      covered = 13'({len, 2'b00}) - ((n == 1) ? 13'd0 : 13'(h.addr[1:0]));
+      shape.final_cpl[n] = (covered >= byte_count);
+      // A native atomic's completion carries exactly the operand
+      shape.final_ok[n] = (n == 1) ? (covered == byte_count) : ((covered - byte_count) < 13'd4);
+      shape.taken[n] = shape.final_cpl[n] ? byte_count[9:0] : covered[9:0];
+    end
+    return shape;
+  endfunction
+
+  function automatic chk_result_t check_cpl(
+      input rx_hdr_t info, input cpl_shape_t shape, input logic in_range, input chk_view_t view,
+      input logic view_fits, input logic [15:0] bdf, input logic rcb_128);
+    chk_result_t result;
+    tlp_hdr_t    h;
+    logic        live;
+    logic        geometry_ok;
+    logic        native;
     h                = info.hdr;
+    native           = view.native;
     result           = '0;
     result.log_type  = ERR_UNEXP_CPL;
     result.status    = CPL_SC;
     result.known     = in_range && view.alloc && view.far_open && (h.req_id == bdf);
     live             = result.known && !view.ended;
-    byte_count       = (h.byte_count == '0) ? 13'd4096 : {1'b0, h.byte_count};
-    len              = length_dw(h.length);
-    covered          = 13'({len, 2'b00}) - (view.native ? 13'd0 : 13'(h.addr[1:0]));
-    end_dw           = h.addr[6:2] + len[4:0];
-    result.final_cpl = (covered >= byte_count);
-    if (view.native) begin
-      // A native atomic's completion carries exactly the operand
-      geometry_ok = (covered == byte_count);
-    end else if (result.final_cpl) begin
-      geometry_ok = (covered - byte_count) < 13'd4;
+    result.final_cpl = shape.final_cpl[native];
+    if (native || result.final_cpl) begin
+      geometry_ok = shape.final_ok[native];
     end else begin
-      geometry_ok = rcb_128 ? (end_dw == '0) : (end_dw[3:0] == '0);
+      geometry_ok = shape.end_row && !(rcb_128 && shape.end_high);
     end
-    geometry_ok  = geometry_ok && (info.kind == KIND_CPLD) && view_fits;
-    result.bytes = result.final_cpl ? byte_count[9:0] : covered[9:0];
+    geometry_ok  = geometry_ok && shape.is_cpld && view_fits;
+    result.bytes = shape.taken[native];
 
     if (!result.known) begin
       result.log = 1'b1;
@@ -135,36 +174,35 @@ module edy_np_match
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic chk_view_t view_of(
-      input logic [TAG_IDX_W-1:0] tag, input logic [N_TAG-1:0] alloc,
+      input logic [N_TAG-1:0] pick, input logic [TAG_IDX_W-1:0] tag, input logic [N_TAG-1:0] alloc,
       input logic [N_TAG-1:0] far_open, input logic [N_TAG-1:0] ended,
       input logic [N_TAG-1:0][9:0] remaining, input logic [N_TAG-1:0][9:0] rel_next,
-      input np_tag_info_t [N_TAG-1:0] info, input slot_event_t [N_SLOT-1:0] pending);
+      input np_tag_info_t [N_TAG-1:0] info, input pending_t [N_SLOT-1:0] pending);
     chk_view_t view;
-    view.alloc      = alloc[tag];
-    view.far_open   = far_open[tag];
-    view.ended      = ended[tag];
-    view.remaining  = remaining[tag];
-    view.rel_next   = rel_next[tag];
-    view.start_addr = info[tag].start_addr;
-    view.native     = info[tag].atomic && !info[tag].engine;
+    view = '0;
+    for (int t = 0; t < N_TAG; t++) begin
+      chk_view_t entry;
+      entry.alloc      = alloc[t];
+      entry.far_open   = far_open[t];
+      entry.ended      = ended[t];
+      entry.remaining  = remaining[t];
+      entry.rel_next   = rel_next[t];
+      entry.start_addr = info[t].start_addr;
+      entry.native     = info[t].atomic && !info[t].engine;
+      view |= entry & {$bits(chk_view_t) {pick[t]}};
+    end
 
     // Events of last cycle reach the tag state only at the end of this one
     for (int p = 0; p < N_SLOT; p++) begin
       if (pending[p].valid && pending[p].tag == TAG_W'(tag)) begin
-        if (pending[p].hdr_update && pending[p].result.consume) begin
-          view.remaining = pending[p].new_remaining;
-          view.rel_next  = pending[p].new_rel_next;
+        if (pending[p].consume) begin
+          view.remaining = pending[p].remaining;
+          view.rel_next  = pending[p].rel_next;
         end
-        if (pending[p].hdr_update && (pending[p].result.status_end || pending[p].result.bad_end)) begin
+        if (pending[p].ended) begin
           view.ended = 1'b1;
         end
-        if (pending[p].hdr_update && pending[p].result.status_end) begin
-          view.far_open = 1'b0;
-        end
-        if (pending[p].eop && pending[p].eop_end) begin
-          view.ended = 1'b1;
-        end
-        if (pending[p].eop && pending[p].far_close) begin
+        if (pending[p].far_closed) begin
           view.far_open = 1'b0;
         end
       end
@@ -182,11 +220,20 @@ module edy_np_match
     logic                     eop_bad;
   } lane_in_t;
 
-  lane_in_t [N_SLOT-1:0] lane_q;
+  lane_in_t   [N_SLOT-1:0]            lane_q;
+  logic       [N_SLOT-1:0][N_TAG-1:0] lane_pick_q;
+  cpl_shape_t [N_SLOT-1:0]            lane_shape_q;
 
+  // The tag is also decoded to one flop per tag and lane, so each tag's state is read
+  // through an AND-OR tree instead of a mux whose select bits fan out to every tag. The
+  // parts of the check that need only the header are worked out here too.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_q <= '0;
+      lane_q       <= '0;
+      lane_shape_q <= '0;
+      for (int s = 0; s < N_SLOT; s++) begin
+        lane_pick_q[s] <= N_TAG'(1);
+      end
     end else begin
       for (int s = 0; s < N_SLOT; s++) begin
         lane_q[s].hdr_valid <= xl_trk_slot[s].hdr_valid;
@@ -195,9 +242,20 @@ module edy_np_match
         lane_q[s].row_valid <= xl_trk_slot[s].row_valid;
         lane_q[s].eop       <= xl_trk_slot[s].eop;
         lane_q[s].eop_bad   <= xl_trk_slot[s].eop_bad;
+        lane_shape_q[s]     <= shape_of(xl_trk_slot[s].info);
+        for (int t = 0; t < N_TAG; t++) begin
+          lane_pick_q[s][t] <= TAG_IDX_W'(xl_trk_slot[s].info.hdr.tag) == TAG_IDX_W'(t);
+        end
       end
     end
   end
+
+  // The lookups read their own copy of last cycle's events, because the events toward
+  // the tracker fan out to every tag. The copy is marked keep so that synthesis does not
+  // join its flops with those of the events.
+  (* keep *)
+  pending_t    [N_SLOT-1:0] pending_q;
+  pending_t    [N_SLOT-1:0] pending_next;
 
   open_cpl_t                open_q;
   open_cpl_t                open_next;
@@ -224,6 +282,7 @@ module edy_np_match
     logic [9:0] lane0_bytes;
     h = lane_q[1].info.hdr;
     lane1_view = view_of(
+      lane_pick_q[1],
       TAG_IDX_W'(h.tag),
       tag_alloc_q,
       tag_far_open_q,
@@ -231,10 +290,10 @@ module edy_np_match
       tag_remaining_q,
       tag_rel_next_q,
       tag_info_q,
-      slot_event
+      pending_q
     );
-    lane0_bytes = cpl_bytes(lane_q[0].info.hdr);
-    lane1_bytes = cpl_bytes(h);
+    lane0_bytes = lane_shape_q[0].bytes;
+    lane1_bytes = lane_shape_q[1].bytes;
     follow_remaining = lane1_view.remaining - lane0_bytes;
     follow_rel_next = lane1_view.rel_next + lane0_bytes;
     fits_alone = cpl_fits(h, lane1_view.remaining, lane1_view.rel_next, lane1_view.start_addr[6],
@@ -295,6 +354,7 @@ module edy_np_match
           follow = 1'b0;
           if (s == 0) begin
             view = view_of(
+              lane_pick_q[0],
               tag,
               tag_alloc_q,
               tag_far_open_q,
@@ -302,7 +362,7 @@ module edy_np_match
               tag_remaining_q,
               tag_rel_next_q,
               tag_info_q,
-              slot_event
+              pending_q
             );
             view_fits = cpl_fits(h, view.remaining, view.rel_next, view.start_addr[6], view.native);
           end else begin
@@ -328,8 +388,15 @@ module edy_np_match
           event_next[s].tag = h.tag;
           event_next[s].poisoned = h.ep;
           event_next[s].hdr_update = 1'b1;
-          event_next[s].result = check_cpl(lane_q[s].info, in_range, view, view_fits,
-                                           cfg_trk_cpl.bdf, cfg_trk_cpl.rcb_128);
+          event_next[s].result = check_cpl(
+            lane_q[s].info,
+            lane_shape_q[s],
+            in_range,
+            view,
+            view_fits,
+            cfg_trk_cpl.bdf,
+            cfg_trk_cpl.rcb_128
+          );
           if (s == 0) begin
             event_next[s].new_remaining = view.remaining - event_next[s].result.bytes;
             event_next[s].new_rel_next  = view.rel_next + event_next[s].result.bytes;
@@ -391,16 +458,34 @@ module edy_np_match
     end
   end
 
+  // Overlay flags of this cycle's events
+  always_comb begin
+    for (int s = 0; s < N_SLOT; s++) begin
+      pending_next[s].valid = event_next[s].valid;
+      pending_next[s].tag = event_next[s].tag;
+      pending_next[s].consume = event_next[s].hdr_update && event_next[s].result.consume;
+      pending_next[s].ended = (event_next[s].hdr_update && (event_next[s].result.status_end ||
+                                                            event_next[s].result.bad_end)) ||
+                              (event_next[s].eop && event_next[s].eop_end);
+      pending_next[s].far_closed = (event_next[s].hdr_update && event_next[s].result.status_end) ||
+                                   (event_next[s].eop && event_next[s].far_close);
+      pending_next[s].remaining = event_next[s].new_remaining;
+      pending_next[s].rel_next = event_next[s].new_rel_next;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q     <= '0;
       trk_rw_wr  <= '0;
       slot_event <= '0;
+      pending_q  <= '0;
       lane_evt   <= '0;
     end else begin
       open_q     <= open_next;
       trk_rw_wr  <= rw_wr_next;
       slot_event <= event_next;
+      pending_q  <= pending_next;
       lane_evt   <= log_next;
     end
   end
