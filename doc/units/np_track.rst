@@ -376,19 +376,35 @@ Results
    * - synthesis of ``edy_np_path`` alone (``make synth SYNTH_TOP=edy_np_path``, 256 tags,
        32 lock entries, lock stage and atomic engine included), slow corner, worst slack
        with ideal clocks before repair
-     - -388 ps, total -81 ns
+     - -389 ps, total -32 ns
    * - same run, size
-     - 311,800 cells, 79,400 flops (23,400 of them in the tracker), 28 RAM macros
+     - 306,300 cells, 80,000 flops, 28 RAM macros
    * - same run, layout estimate
-     - meets the clock with 19 ps to spare
+     - meets the clock with 8 ps to spare
 
-Runs of the same logic differ by 150 ps or more in these figures. The worst
-paths left before repair are the completion checks, from the registered slot
-header through the tag lookup into the registered events, and the address
-pins of the row banks (one register drives six macros through a small gate).
-Both are mostly unbuffered fan-out, which the layout estimate closes. If the
-placed design misses, the next step is to look the tag up from the slot header
-a cycle earlier and lay two cycles of pending events over it. With the tag
+Small changes of the logic move these figures by 150 ps or more, while a run of
+the same logic gives the same figures. The row bank pins and the completion
+checks used to miss by 270 to 390 ps, and neither is among the failing paths now:
+
+- Row bank pins. Each bank loads its own address register with next cycle's write
+  or read address, so a flop drives the pins of one bank only. The row read
+  decision reads its own copy of the bank write flags, so the flags that load the
+  macro pins stay off the path to the tracker's ready.
+- Completion checks. As the slot header is registered, the match stage also
+  decodes each lane's tag to one flop per tag and works out the part of the check
+  that needs only the header (the bytes carried, whether the completion is final,
+  its end against the RCB, each for a native atomic's tag and for any other). The
+  lookup is then an AND-OR tree over the tag state, with no select bit that fans
+  out to every tag. It lays its own copy of last cycle's events over the state,
+  because the events toward the tracker fan out to every tag. A completion is
+  still checked in the cycle after its header and applied in the cycle after
+  that.
+
+The worst paths left before repair are the splitter's size of the next piece
+(``split_cur_bytes_q``, -389 ps), the header-only checks at the match stage's
+input (-166 ps, since unit synthesis gives every input of the unit the
+controllers' input delay of 563 ps) and the registered events into the tracker's
+per-tag fields (-124 ps). With the tag
 records in flops, the same synthesis had 92,900 flops and its worst and total
 slack were -516 ps and -779 ns, most of the failing endpoints being per-tag
 flops loaded under the far side's down input.
