@@ -30,6 +30,18 @@ module edy_np_record_chk
     input np_reply_t  [          1:0]                abt_reply
 );
 
+  // Checks are armed by the first reset. Flops start from random values and
+  // rst_n may start high, so this checker-only flop relies on its initial
+  // value, which is never taped out.
+  logic reset_seen_q = 1'b0;
+  logic armed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen_q <= 1'b1;
+  end
+
+  assign armed = rst_n && reset_seen_q;
+
   // Every record as its piece issued, for comparison with what the stages read back
   np_reply_t issued_q[N_TAG];
 
@@ -41,28 +53,28 @@ module edy_np_record_chk
 
   for (genvar h = 0; h < 2; h++) begin : g_bank
     a_one_access :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+    assert property (@(posedge clk) disable iff (!armed) $onehot0(
         {bank_write[h], abt_grant[h], svc_bank_grant[h]}
     ));
 
     a_abort_fresh :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!armed)
         abt_valid_q[h] |-> abt_reply[h] == issued_q[abt_tag_q[h]]);
   end
 
   a_look_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) look_move |-> record_reply(
+  assert property (@(posedge clk) disable iff (!armed) look_move |-> record_reply(
       look_record
   ) == issued_q[look_tag_q]);
   a_command_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) svc_valid_q |-> record_reply(
+  assert property (@(posedge clk) disable iff (!armed) svc_valid_q |-> record_reply(
       svc_cmd.rec
   ) == issued_q[svc_tag_q]);
 
   c_service_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) svc_read && svc_bank_grant == '0);
+  cover property (@(posedge clk) disable iff (!armed) svc_read && svc_bank_grant == '0);
   c_both_lanes_read :
-  cover property (@(posedge clk) disable iff (!rst_n) abt_grant == 2'b11);
+  cover property (@(posedge clk) disable iff (!armed) abt_grant == 2'b11);
 
 endmodule
 
