@@ -33,6 +33,9 @@ module edy_np_track_chk
     input logic [$clog2(N_TAG)-1:0] alloc_tag,
     input logic [        N_TAG-1:0] tag_alloc_q,
 
+    input slot_event_t [N_SLOT-1:0]            slot_event,
+    input logic        [N_SLOT-1:0][N_TAG-1:0] slot_hit,
+
     // Completions as the rewriter creates them
     input logic           hdr_push,
     input cpl_out_t       hdr_wdata,
@@ -207,6 +210,20 @@ module edy_np_track_chk
   assert property (@(posedge clk) disable iff (!armed)
       trk_rw_wr.row_valid[0] |-> 32'(trk_rw_wr.row_slot) < N_TAG);
 
+  // Completion events: the one-hot tag flags agree with the event's tag
+  logic [N_SLOT-1:0][N_TAG-1:0] slot_decode;
+
+  always_comb begin
+    for (int s = 0; s < N_SLOT; s++) begin
+      for (int t = 0; t < N_TAG; t++) begin
+        slot_decode[s][t] = slot_event[s].valid && slot_event[s].tag == TAG_W'(t);
+      end
+    end
+  end
+
+  a_slot_hit :
+  assert property (@(posedge clk) disable iff (!armed) slot_hit == slot_decode);
+
   // Flush
   a_flush_quiet :
   assert property (@(posedge clk) disable iff (!armed)
@@ -245,6 +262,8 @@ bind edy_np_path edy_np_track_chk #(
     .issue              (u_trk.u_split.issue),
     .alloc_tag          (u_trk.u_split.alloc_tag),
     .tag_alloc_q        (u_trk.tag_alloc_q),
+    .slot_event         (u_trk.slot_event),
+    .slot_hit           (u_trk.slot_hit),
     .hdr_push           (u_rw.hdr_push),
     .hdr_wdata          (u_rw.hdr_wdata),
     .abort_push         (u_rw.trk_rw_abort_valid & {2{u_rw.rw_trk_abort_ready}}),

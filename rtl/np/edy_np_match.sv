@@ -30,7 +30,10 @@ module edy_np_match
 
     output slot_event_t [N_SLOT-1:0] slot_event,
     output err_evt_t    [N_SLOT-1:0] lane_evt,
-    output rw_wr_t                   trk_rw_wr
+    output rw_wr_t                   trk_rw_wr,
+
+    // The tag of each event as one flag per tag, for the tracker's updates
+    output logic [N_SLOT-1:0][N_TAG-1:0] slot_hit
 );
 
   typedef struct packed {
@@ -254,28 +257,33 @@ module edy_np_match
   // the tracker fan out to every tag. The copy is marked keep so that synthesis does not
   // join its flops with those of the events.
   (* keep *)
-  pending_t    [N_SLOT-1:0] pending_q;
-  pending_t    [N_SLOT-1:0] pending_next;
+  pending_t    [N_SLOT-1:0]            pending_q;
+  pending_t    [N_SLOT-1:0]            pending_next;
 
-  open_cpl_t                open_q;
-  open_cpl_t                open_next;
-  rw_wr_t                   rw_wr_next;
-  slot_event_t [N_SLOT-1:0] event_next;
-  err_evt_t    [N_SLOT-1:0] log_next;
+  open_cpl_t                           open_q;
+  open_cpl_t                           open_next;
+  rw_wr_t                              rw_wr_next;
+  slot_event_t [N_SLOT-1:0]            event_next;
+  err_evt_t    [N_SLOT-1:0]            log_next;
+
+  // One-hot tags of the open completion and of this cycle's events
+  logic        [ N_TAG-1:0]            open_pick_q;
+  logic        [ N_TAG-1:0]            open_pick_next;
+  logic        [N_SLOT-1:0][N_TAG-1:0] hit_next;
 
   // Lane 1 is checked both against the tag state and against that state after lane 0's
   // completion of the same tag, beside lane 0's own check. Lane 0's outcome only picks
   // one of the two.
-  chk_view_t                lane1_view;
-  logic        [       9:0] lane1_bytes;
-  logic        [       9:0] follow_remaining;
-  logic        [       9:0] follow_rel_next;
-  logic                     fits_alone;
-  logic                     fits_follow;
-  logic        [       9:0] left_alone;
-  logic        [       9:0] left_follow;
-  logic        [       9:0] next_alone;
-  logic        [       9:0] next_follow;
+  chk_view_t                           lane1_view;
+  logic        [       9:0]            lane1_bytes;
+  logic        [       9:0]            follow_remaining;
+  logic        [       9:0]            follow_rel_next;
+  logic                                fits_alone;
+  logic                                fits_follow;
+  logic        [       9:0]            left_alone;
+  logic        [       9:0]            left_follow;
+  logic        [       9:0]            next_alone;
+  logic        [       9:0]            next_follow;
 
   always_comb begin
     tlp_hdr_t h;
@@ -315,13 +323,15 @@ module edy_np_match
     logic      [          2:0] rows;
     tlp_hdr_t                  h;
 
-    event_next = '0;
-    view       = '0;
-    open_next  = open_q;
-    rw_wr_next = '0;
-    log_next   = '0;
-    view_fits  = 1'b0;
-    follow     = 1'b0;
+    event_next     = '0;
+    hit_next       = '0;
+    view           = '0;
+    open_next      = open_q;
+    rw_wr_next     = '0;
+    log_next       = '0;
+    view_fits      = 1'b0;
+    follow         = 1'b0;
+    open_pick_next = open_pick_q;
 
     for (int s = 0; s < N_SLOT; s++) begin
       h        = lane_q[s].info.hdr;
@@ -334,6 +344,7 @@ module edy_np_match
         if (open_q.active && (lane_q[0].row_valid != '0 || lane_q[0].eop)) begin
           event_next[0].valid = open_q.consume;
           event_next[0].tag   = TAG_W'(open_q.tag);
+          hit_next[0]         = open_q.consume ? open_pick_q : '0;
           if (open_q.write) begin
             rw_wr_next.row_valid = lane_q[0].row_valid;
             rw_wr_next.row_slot  = TAG_W'(open_q.tag);
@@ -386,6 +397,7 @@ module edy_np_match
           end
           event_next[s].valid = 1'b1;
           event_next[s].tag = h.tag;
+          hit_next[s] = in_range ? lane_pick_q[s] : '0;
           event_next[s].poisoned = h.ep;
           event_next[s].hdr_update = 1'b1;
           event_next[s].result = check_cpl(
@@ -448,6 +460,7 @@ module edy_np_match
             open_next.write     = event_next[s].result.write;
             open_next.final_cpl = event_next[s].result.final_cpl;
             open_next.tag       = tag;
+            open_pick_next      = lane_pick_q[s];
             open_next.next_row  = view.rel_next[9:6] + SLOT_ROW_W'(rows);
           end
         end else if (!lane_q[s].eop) begin
@@ -476,17 +489,21 @@ module edy_np_match
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q     <= '0;
-      trk_rw_wr  <= '0;
-      slot_event <= '0;
-      pending_q  <= '0;
-      lane_evt   <= '0;
+      open_q      <= '0;
+      open_pick_q <= N_TAG'(1);
+      trk_rw_wr   <= '0;
+      slot_event  <= '0;
+      slot_hit    <= '0;
+      pending_q   <= '0;
+      lane_evt    <= '0;
     end else begin
-      open_q     <= open_next;
-      trk_rw_wr  <= rw_wr_next;
-      slot_event <= event_next;
-      pending_q  <= pending_next;
-      lane_evt   <= log_next;
+      open_q      <= open_next;
+      open_pick_q <= open_pick_next;
+      trk_rw_wr   <= rw_wr_next;
+      slot_event  <= event_next;
+      slot_hit    <= hit_next;
+      pending_q   <= pending_next;
+      lane_evt    <= log_next;
     end
   end
 

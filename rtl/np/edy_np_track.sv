@@ -231,8 +231,9 @@ module edy_np_track
   );
 
   // Completion lanes
-  slot_event_t [N_SLOT-1:0] slot_event;
-  err_evt_t    [N_SLOT-1:0] lane_evt;
+  slot_event_t [N_SLOT-1:0]            slot_event;
+  logic        [N_SLOT-1:0][N_TAG-1:0] slot_hit;
+  err_evt_t    [N_SLOT-1:0]            lane_evt;
 
   edy_np_match #(
       .N_TAG(N_TAG)
@@ -248,6 +249,7 @@ module edy_np_track
       .tag_remaining_q(tag_remaining_q),
       .tag_rel_next_q (tag_rel_next_q),
       .slot_event     (slot_event),
+      .slot_hit       (slot_hit),
       .lane_evt       (lane_evt),
       .trk_rw_wr      (trk_rw_wr)
   );
@@ -503,7 +505,7 @@ module edy_np_track
 
         // Completion lanes, in stream order
         for (int s = 0; s < N_SLOT; s++) begin
-          if (slot_event[s].valid && slot_event[s].tag == TAG_W'(t)) begin
+          if (slot_hit[s][t]) begin
             if (slot_event[s].hdr_update) begin
               if (slot_event[s].result.consume) begin
                 tag_remaining_q[t] <= slot_event[s].new_remaining;
