@@ -376,11 +376,11 @@ Results
    * - synthesis of ``edy_np_path`` alone (``make synth SYNTH_TOP=edy_np_path``, 256 tags,
        32 lock entries, lock stage and atomic engine included), slow corner, worst slack
        with ideal clocks before repair
-     - -389 ps, total -32 ns
+     - -222 ps, total -78 ns
    * - same run, size
-     - 306,300 cells, 80,000 flops, 28 RAM macros
+     - 308,200 cells, 80,800 flops, 28 RAM macros
    * - same run, layout estimate
-     - meets the clock with 8 ps to spare
+     - meets the clock with 64 ps to spare
 
 Small changes of the logic move these figures by 150 ps or more, while a run of
 the same logic gives the same figures. The row bank pins and the completion
@@ -396,15 +396,17 @@ checks used to miss by 270 to 390 ps, and neither is among the failing paths now
   its end against the RCB, each for a native atomic's tag and for any other). The
   lookup is then an AND-OR tree over the tag state, with no select bit that fans
   out to every tag. It lays its own copy of last cycle's events over the state,
-  because the events toward the tracker fan out to every tag. A completion is
-  still checked in the cycle after its header and applied in the cycle after
-  that.
+  because the events toward the tracker fan out to every tag. The events also
+  carry their tag as one flag per tag (``slot_hit``), made from the same one-hot
+  flops, so the tracker's per-tag updates compare no tag. A completion is still
+  checked in the cycle after its header and applied in the cycle after that.
 
-The worst paths left before repair are the splitter's size of the next piece
-(``split_cur_bytes_q``, -389 ps), the header-only checks at the match stage's
-input (-166 ps, since unit synthesis gives every input of the unit the
-controllers' input delay of 563 ps) and the registered events into the tracker's
-per-tag fields (-124 ps). With the tag
-records in flops, the same synthesis had 92,900 flops and its worst and total
+The worst paths left before repair are the atomic engine's ALU register
+(``alu_q``, -222 ps), the splitter's size of the next piece
+(``split_cur_bytes_q``, -210 ps) and the tracker's per-tag chain flags
+(``tag_last_q``, ``tag_cut_q``) loaded from an abort lane's tag (-123 ps). The
+header-only checks at the match stage's input miss by 9 ps, because unit
+synthesis gives every input of the unit the controllers' input delay of 563 ps.
+With the tag records in flops, the same synthesis had 92,900 flops and its worst and total
 slack were -516 ps and -779 ns, most of the failing endpoints being per-tag
 flops loaded under the far side's down input.

@@ -205,8 +205,9 @@ Each line gives the issue and its reason.
 - The design misses 533 MHz in synthesis: -408 ps worst slack with ideal
   clocks before repair, -35 ps in the layout estimate. By unit synthesis
   (`make synth SYNTH_TOP=...`) the ordering queue misses by 367 ps, the
-  request path by 389 ps (`make synth SYNTH_TOP=edy_np_path`, in the
-  splitter's size of the next piece), the egress by 87 ps and the synchronization memory
+  request path by 222 ps (`make synth SYNTH_TOP=edy_np_path`, in the atomic
+  engine's ALU register and the splitter's size of the next piece), the egress
+  by 87 ps and the synchronization memory
   by 59 ps, in its ALU add, while the local completer and the error unit
   meet the clock. Most worst paths are unbuffered fan-outs, which the layout
   estimate closes to within a few picoseconds. Two attempts each
@@ -214,7 +215,7 @@ Each line gives the issue and its reason.
 - The design is large: the last synthesis of the whole design gave 1.41
   million cells and 350,000 registers, with the tracker's per-tag records still
   in flops. The tracker now keeps the requester fields of its records in RAM,
-  and by unit synthesis a request path has about 80,000 flops, most of them the
+  and by unit synthesis a request path has about 81,000 flops, most of them the
   atomic engine's per-entry state (25,000), the tracker's per-tag state
   (23,000) and the parked requests with their operands (21,000).
 - The formal proofs do not cover the invariant that every accepted
