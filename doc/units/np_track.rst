@@ -217,9 +217,10 @@ review case 6 (256 four-byte reads answered two per beat, tags 0, 4, 8 and so
 on) puts the lane 0 writes one per cycle into one bank and the lane 1 writes
 into the head fragment RAM, so nothing ever waits. Bank reads by the rewriter
 yield to writes and simply retry. The rewriter registers the bank, address and
-row of each write and performs it a cycle later, so the RAM pins start from
-flops. A row is read only after its piece has landed, several cycles after
-its write.
+row of each write and performs it a cycle later. Each bank has its own address
+register, loaded with the next cycle's write address or else the read address,
+so the address pins of a bank start from flops that drive no other bank. A row
+is read only after its piece has landed, several cycles after its write.
 
 Rewriter
 --------
@@ -386,10 +387,10 @@ Small changes of the logic move these figures by 150 ps or more, while a run of
 the same logic gives the same figures. The row bank pins and the completion
 checks used to miss by 270 to 390 ps, and neither is among the failing paths now:
 
-- Row bank pins. Each bank loads its own address register with next cycle's write
-  or read address, so a flop drives the pins of one bank only. The row read
-  decision reads its own copy of the bank write flags, so the flags that load the
-  macro pins stay off the path to the tracker's ready.
+- Row bank pins. Each bank has its own address register, as described under
+  Reassembly buffer. The row read decision reads its own copy of the bank write
+  flags, so the flags that load the macro pins stay off the path to the
+  tracker's ready.
 - Completion checks. As the slot header is registered, the match stage also
   decodes each lane's tag to one flop per tag and works out the part of the check
   that needs only the header (the bytes carried, whether the completion is final,
