@@ -207,9 +207,8 @@ Each line gives the issue and its reason.
   (`make synth SYNTH_TOP=...`) the ordering queue misses by 367 ps, the
   request path by 222 ps (`make synth SYNTH_TOP=edy_np_path`, in the atomic
   engine's ALU register and the splitter's size of the next piece), the egress
-  by 87 ps and the synchronization memory
-  by 59 ps, in its ALU add, while the local completer and the error unit
-  meet the clock. Most worst paths are unbuffered fan-outs, which the layout
+  by 87 ps and the synchronization memory by 59 ps, in its ALU add, while the
+  local completer and the error unit meet the clock. Most worst paths are unbuffered fan-outs, which the layout
   estimate closes to within a few picoseconds. Two attempts each
   were made on the ordering queue and the egress.
 - The design is large: the last synthesis of the whole design gave 1.41
