@@ -217,9 +217,10 @@ review case 6 (256 four-byte reads answered two per beat, tags 0, 4, 8 and so
 on) puts the lane 0 writes one per cycle into one bank and the lane 1 writes
 into the head fragment RAM, so nothing ever waits. Bank reads by the rewriter
 yield to writes and simply retry. The rewriter registers the bank, address and
-row of each write and performs it a cycle later, so the RAM pins start from
-flops. A row is read only after its piece has landed, several cycles after
-its write.
+row of each write and performs it a cycle later. Each bank has its own address
+register, loaded with the next cycle's write address or else the read address,
+so the address pins of a bank start from flops that drive no other bank. A row
+is read only after its piece has landed, several cycles after its write.
 
 Rewriter
 --------
@@ -376,19 +377,37 @@ Results
    * - synthesis of ``edy_np_path`` alone (``make synth SYNTH_TOP=edy_np_path``, 256 tags,
        32 lock entries, lock stage and atomic engine included), slow corner, worst slack
        with ideal clocks before repair
-     - -388 ps, total -81 ns
+     - -222 ps, total -78 ns
    * - same run, size
-     - 311,800 cells, 79,400 flops (23,400 of them in the tracker), 28 RAM macros
+     - 308,200 cells, 80,800 flops, 28 RAM macros
    * - same run, layout estimate
-     - meets the clock with 19 ps to spare
+     - meets the clock with 64 ps to spare
 
-Runs of the same logic differ by 150 ps or more in these figures. The worst
-paths left before repair are the completion checks, from the registered slot
-header through the tag lookup into the registered events, and the address
-pins of the row banks (one register drives six macros through a small gate).
-Both are mostly unbuffered fan-out, which the layout estimate closes. If the
-placed design misses, the next step is to look the tag up from the slot header
-a cycle earlier and lay two cycles of pending events over it. With the tag
-records in flops, the same synthesis had 92,900 flops and its worst and total
+Small changes of the logic move these figures by 150 ps or more, while a run of
+the same logic gives the same figures. The row bank pins and the completion
+checks used to miss by 270 to 390 ps, and neither is among the failing paths now:
+
+- Row bank pins. Each bank has its own address register, as described under
+  Reassembly buffer. The row read decision reads its own copy of the bank write
+  flags, so the flags that load the macro pins stay off the path to the
+  tracker's ready.
+- Completion checks. As the slot header is registered, the match stage also
+  decodes each lane's tag to one flop per tag and works out the part of the check
+  that needs only the header (the bytes carried, whether the completion is final,
+  its end against the RCB, each for a native atomic's tag and for any other). The
+  lookup is then an AND-OR tree over the tag state, with no select bit that fans
+  out to every tag. It lays its own copy of last cycle's events over the state,
+  because the events toward the tracker fan out to every tag. The events also
+  carry their tag as one flag per tag (``slot_hit``), made from the same one-hot
+  flops, so the tracker's per-tag updates compare no tag. A completion is still
+  checked in the cycle after its header and applied in the cycle after that.
+
+The worst paths left before repair are the atomic engine's ALU register
+(``alu_q``, -222 ps), the splitter's size of the next piece
+(``split_cur_bytes_q``, -210 ps) and the tracker's per-tag chain flags
+(``tag_last_q``, ``tag_cut_q``) loaded from an abort lane's tag (-123 ps). The
+header-only checks at the match stage's input miss by 9 ps, because unit
+synthesis gives every input of the unit the controllers' input delay of 563 ps.
+With the tag records in flops, the same synthesis had 92,900 flops and its worst and total
 slack were -516 ps and -779 ns, most of the failing endpoints being per-tag
 flops loaded under the far side's down input.
