@@ -159,6 +159,10 @@ exactly the operand. The
 state is advanced at the header, and the piece counts as landed at the final
 completion's end if that end is good.
 
+A completion's error is logged at its end, and only when the parser did not
+find the TLP bad there, so a completion that ends bad is logged once, by the
+parser, as the specification's first matching row requires.
+
 The outcome of both lanes is registered and applied to the tag state one
 cycle later, which keeps the 512-way write decode off the check. A lookup in
 the meantime lays the registered outcome over what it reads from the tag state,

@@ -266,6 +266,11 @@ module edy_np_match
   slot_event_t [N_SLOT-1:0]            event_next;
   err_evt_t    [N_SLOT-1:0]            log_next;
 
+  // The log of a completion waits for its end, because a TLP that ends bad is
+  // logged by the parser alone
+  err_evt_t                            open_log_q;
+  err_evt_t                            open_log_next;
+
   // One-hot tags of the open completion and of this cycle's events
   logic        [ N_TAG-1:0]            open_pick_q;
   logic        [ N_TAG-1:0]            open_pick_next;
@@ -329,6 +334,7 @@ module edy_np_match
     open_next      = open_q;
     rw_wr_next     = '0;
     log_next       = '0;
+    open_log_next  = open_log_q;
     view_fits      = 1'b0;
     follow         = 1'b0;
     open_pick_next = open_pick_q;
@@ -357,10 +363,14 @@ module edy_np_match
             event_next[0].eop_end   = open_q.write && lane_q[0].eop_bad;
             event_next[0].far_close = open_q.consume && open_q.final_cpl;
             open_next.active        = 1'b0;
+            log_next[0]             = open_log_q;
+            log_next[0].valid       = open_log_q.valid && !lane_q[0].eop_bad;
+            open_log_next           = '0;
           end
         end
       end else if (lane_q[s].hdr_valid) begin
-        open_next = '0;
+        open_next     = '0;
+        open_log_next = '0;
         if (lane_q[s].is_cpl) begin
           follow = 1'b0;
           if (s == 0) begin
@@ -416,9 +426,13 @@ module edy_np_match
             event_next[s].new_remaining = follow ? left_follow : left_alone;
             event_next[s].new_rel_next  = follow ? next_follow : next_alone;
           end
-          log_next[s].valid = event_next[s].result.log;
+          log_next[s].valid = event_next[s].result.log && lane_q[s].eop && !lane_q[s].eop_bad;
           log_next[s].typ   = event_next[s].result.log_type;
           log_next[s].hdr   = h;
+          if (!lane_q[s].eop) begin
+            open_log_next       = log_next[s];
+            open_log_next.valid = event_next[s].result.log;
+          end
 
           if (event_next[s].result.write && lane_q[s].row_valid != '0) begin
             if (s == 0 && view.native) begin
@@ -490,6 +504,7 @@ module edy_np_match
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q      <= '0;
+      open_log_q  <= '0;
       open_pick_q <= N_TAG'(1);
       trk_rw_wr   <= '0;
       slot_event  <= '0;
@@ -498,6 +513,7 @@ module edy_np_match
       lane_evt    <= '0;
     end else begin
       open_q      <= open_next;
+      open_log_q  <= open_log_next;
       open_pick_q <= open_pick_next;
       trk_rw_wr   <= rw_wr_next;
       slot_event  <= event_next;
