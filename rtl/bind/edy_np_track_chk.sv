@@ -366,27 +366,27 @@ module edy_np_track_chk
   end
 
   a_trk_data_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       trk_cmd_take && trk_rw_cmd.action == ACT_FORWARD |->
       trk_cmd_live || (trk_rw_cmd.rec.engine && trk_cmd_shadow));
   a_trk_end_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       trk_cmd_take && trk_rw_cmd.action == ACT_END |-> trk_cmd_live);
   a_trk_drop_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       trk_cmd_take && trk_rw_cmd.action == ACT_DROP |-> trk_cmd_shadow);
   for (genvar k = 0; k < 2; k++) begin : g_trk_abort
     a_trk_abort_once :
-    assert property (@(posedge clk) disable iff (!rst_n) trk_abort_take[k] |-> trk_abort_live[k]);
+    assert property (@(posedge clk) disable iff (!armed) trk_abort_take[k] |-> trk_abort_live[k]);
   end
   a_trk_ends_differ :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!armed)
       (trk_abort_take[0] && trk_abort_take[1] |->
        trk_rw_abort[0].rec.tag != trk_rw_abort[1].rec.tag) and
       (trk_cmd_end && trk_abort_take[0] |-> trk_rw_abort[0].rec.tag != trk_rw_cmd.rec.tag) and
       (trk_cmd_end && trk_abort_take[1] |-> trk_rw_abort[1].rec.tag != trk_rw_cmd.rec.tag));
   a_trk_end_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) !trk_stalled);
+  assert property (@(posedge clk) disable iff (!armed) !trk_stalled);
 
   c_abort_pair :
   cover property (@(posedge clk) disable iff (!armed) abort_push == 2'b11);
