@@ -5,7 +5,7 @@ Each of the bridge's four invariants has SymbiYosys proofs on a single unit at s
 atomic in flight per locked line (the lock stage), posted writes never blocked by other traffic
 (the egress scheduler), no crossing TLP outside its window's translated range (translation), and
 one completion per accepted non-posted request within the timeout (the tracker). The tracker's
-time proof holds only under conditions that the tracker does not meet yet, and three of its
+time proof holds only under conditions that the tracker does not meet yet, and two of its
 proofs fail on faults of the tracker.
 Each unit has a folder ``dv/unit/<unit>/formal`` with a wrapper that drives the unit from free
 inputs under a few assumptions, a checker bound into the unit that holds the properties as
@@ -224,12 +224,9 @@ The time proof needs a fair far side, and it runs in four forms:
      - free
      - as above
 
-Only ``np_end_time_tick`` passes. The other three each find a fault of the tracker, and they
-stay in ``dv/known_failures.txt`` until it is mended:
+``np_end_time`` and ``np_end_time_tick`` pass. The other two each find a fault of the tracker,
+and they stay in ``dv/known_failures.txt`` until it is mended:
 
-* A piece issued in the cycle of an age tick takes its age from the splitter as it was before
-  the tick, and the splitter's copy then goes on without it. The piece expires one tick late, so
-  its Completer Abort comes up to 10T/8 after acceptance (``np_end_time``).
 * A request waits in the tracker's two-entry input buffer until the splitter is done with the
   request ahead of it. When the far egress takes no piece of that request (no non-posted credit
   from the far host), a request behind it that has already expired is answered only when the one
@@ -304,8 +301,8 @@ Results
      - as above, fair far side
      - abc bmc3
      - 12 cycles
-     - fails in step 9, known
-     - 37 s
+     - pass
+     - 25 s
    * - ``np_end_cover``, every kind of end reached
      - as above
      - smtbmc yices
@@ -390,6 +387,10 @@ repository, and all but two made the proof fail with a counterexample.
    * - ``np_end_time_tick``
      - the splitter no longer sees a request's own expiry (``split_expired`` only on far down)
      - fails in step 6
+   * - ``np_end_time``
+     - a piece takes the splitter's age without the tick of its issue cycle (``tag_age_q`` loaded
+       from ``split_age``)
+     - fails in step 9
 
 The side-queue change survives because order within a line does not depend on which eligible slot
 goes first. A parked request waits on the slots of its line ahead of it, so it cannot become
@@ -407,10 +408,10 @@ counted beats (with the limit lowered to 7 the assertion fires 6 times, at 8 nev
 the 9-beat worst case that the prover found. The tracker's assertions pass in the read path unit
 tests at 32, 256 and 512 tags on Verilator and at 256 tags on the simulator of the make include
 (``make -C dv/unit/np_track sim-test``). With the stall limit lowered to 0, ``a_trk_end_in_time``
-fires in ``test_timeout_short`` on both. At the top level it fires in
-``test_dr4_timeout_from_acceptance`` and ``test_m4_late_completion_at_1us``, where a read is
-issued in the cycle of an age tick and times out a tick late, the fault that ``np_end_time``
-finds. Note that a cocotb test on
+fires in ``test_timeout_short`` on both. At the top level it fired in
+``test_dr4_timeout_from_acceptance`` and ``test_m4_late_completion_at_1us``, where a read was
+issued in the cycle of an age tick and timed out a tick late, until a piece counted the tick of
+its issue cycle. Note that a cocotb test on
 that simulator still passes when a concurrent assertion fails, so its log must be searched for the
 failure.
 

@@ -117,11 +117,13 @@ The record of a new piece is written from a register in the cycle after the
 piece issues, so the RAM pins start from flops. If a read wants that bank in
 that cycle, the record moves to a retry register and is written in the next
 cycle ahead of every read. Each write is therefore done at most two cycles
-after the issue, and this is early enough because no stage can take a tag
-before the third cycle after its issue. A tag becomes a candidate of a picker
-only once it has landed or ended, and the earliest end is a far side going down
-in the cycle after the issue. The tag state takes that a cycle later, and the
-picker registers its summaries before it offers the tag. A request that the
+after the issue. A tag becomes a candidate of a picker only once it has landed
+or ended, and the picker registers its summaries before it offers the tag. The
+earliest end is a piece that expires with the age tick of its own issue cycle.
+Its tag state shows the end in the next cycle, so the service picker can offer
+it in the second cycle after the issue. In that cycle the record is either in
+the RAM already or is the retried write, which goes ahead of the service read
+of its bank, so the stage takes the tag only once the record is there. A request that the
 splitter answers without a tag never touches the RAM, because its abort
 carries the record from the splitter's own registers.
 
@@ -266,8 +268,10 @@ each microsecond. An age tick comes every ``CPL_TIMEOUT`` eighth-microsecond
 ticks, that is one eighth of the period, and is exported to the ordering queue
 as ``trk_oq_age_tick``. A request carries its age from the queue, and a piece
 ends with Completer Abort when its age reaches ``AGE_EXPIRED``, so with the
-package's value of 8 it ends between 7/8 and 8/8 of the period after the queue
-accepted it. A request that arrives already expired, or that expires while it
+package's value of 9 it ends between 8/8 and 9/8 of the period after the queue
+accepted it. A piece takes its request's age with the tick of its issue cycle
+counted, and a piece issued with the tick that expires its request ends at
+once. A request that arrives already expired, or that expires while it
 waits for tags, is answered without a tag. Every timeout is logged, including these
 and the atomics of the engine that time out after their data arrived. The service,
 the splitter and the engine each keep one timeout log in a register until an event

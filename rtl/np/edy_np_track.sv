@@ -426,6 +426,14 @@ module edy_np_track
     end
   end
 
+  // A piece issued in the cycle of an age tick counts that tick, because the splitter's
+  // own copy of the age takes it in the same cycle and no longer holds the piece.
+  logic [AGE_W-1:0] issue_age;
+  logic             issue_expired;
+
+  assign issue_age = (age_tick_q && split_age < AGE_EXPIRED) ? split_age + 1'b1 : split_age;
+  assign issue_expired = (issue_age >= AGE_EXPIRED);
+
   // Tag state updates
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -610,10 +618,10 @@ module edy_np_track
           tag_lock_q[t] <= split_record.locked && !split_record.engine;
           tag_far_open_q[t] <= 1'b1;
           tag_landed_q[t] <= 1'b0;
-          tag_ended_q[t] <= 1'b0;
-          tag_bridge_end_q[t] <= 1'b0;
-          tag_timed_out_q[t] <= 1'b0;
-          tag_status_q[t] <= CPL_SC;
+          tag_ended_q[t] <= issue_expired;
+          tag_bridge_end_q[t] <= issue_expired;
+          tag_timed_out_q[t] <= issue_expired;
+          tag_status_q[t] <= issue_expired ? CPL_CA : CPL_SC;
           tag_poison_q[t] <= 1'b0;
           tag_orphan_q[t] <= split_orphan;
           tag_head_q[t] <= split_head;
@@ -629,7 +637,7 @@ module edy_np_track
           tag_head_frag_q[t] <= 1'b0;
           tag_tail_frag_q[t] <= 1'b0;
           tag_quar_q[t] <= '0;
-          tag_age_q[t] <= split_age;
+          tag_age_q[t] <= issue_age;
           tag_remaining_q[t] <= split_record.piece_bytes;
           tag_rel_next_q[t] <= {4'b0, split_record.start_addr[5:0]};
           tag_info_q[t] <= record_info(split_record);
