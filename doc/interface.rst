@@ -520,7 +520,10 @@ the last dword of the request. A read that arrives after a write to
 A request that times out ends with Completer Abort for its remaining bytes and
 is logged on the side where the request was issued, with no header. A late
 completion of it is dropped and logged as an unexpected completion on the side
-where it arrives. Its tag is not reused until its late
+where it arrives. A request that times out while it waits inside the bridge
+behind another request is answered without waiting for that request, so the
+Completer Aborts of timeouts keep no order with the completions of other
+requests. Its tag is not reused until its late
 completions have all arrived, the far link has dropped, or a fixed quarantine
 of 2^27 to 2^28 cycles (252 ms to 504 ms, longer than any completion latency
 the bridge accepts) has passed, so a late completion can never reach a new

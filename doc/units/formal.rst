@@ -5,8 +5,8 @@ Each of the bridge's four invariants has SymbiYosys proofs on a single unit at s
 atomic in flight per locked line (the lock stage), posted writes never blocked by other traffic
 (the egress scheduler), no crossing TLP outside its window's translated range (translation), and
 one completion per accepted non-posted request within the timeout (the tracker). The tracker's
-time proof holds only under conditions that the tracker does not meet yet, and two of its
-proofs fail on faults of the tracker.
+time proof holds only under conditions that the tracker does not meet yet, and one of its
+proofs fails on a fault of the tracker.
 Each unit has a folder ``dv/unit/<unit>/formal`` with a wrapper that drives the unit from free
 inputs under a few assumptions, a checker bound into the unit that holds the properties as
 immediate assertions, and a ``.sby`` file whose first line says whether the proof is bounded and to
@@ -224,15 +224,9 @@ The time proof needs a fair far side, and it runs in four forms:
      - free
      - as above
 
-``np_end_time`` and ``np_end_time_tick`` pass. The other two each find a fault of the tracker,
-and they stay in ``dv/known_failures.txt`` until it is mended:
+``np_end_time``, ``np_end_time_tick`` and ``np_end_time_egress`` pass. ``np_end_time_logs`` finds a
+fault of the tracker, and it stays in ``dv/known_failures.txt`` until it is mended:
 
-* A request waits in the tracker's two-entry input buffer until the splitter is done with the
-  request ahead of it. When the far egress takes no piece of that request (no non-posted credit
-  from the far host), a request behind it that has already expired is answered only when the one
-  ahead expires, up to a whole period later. The side queue and the atomic engine both let an
-  older request arrive behind a younger one (``np_end_time_egress``). A table full of
-  tags holds the splitter in the same way, which the proof is too short to reach.
 * The splitter sends the abort of an expired request only after it could hand the timeout log of
   the previous one to the error unit, and a held log leaves only in a cycle in which a completion
   lane logs nothing. A far host that sends a logged completion (unexpected, bad or poisoned) on
@@ -319,8 +313,8 @@ Results
      - ticks apart, far egress free
      - abc bmc3
      - 12 cycles
-     - fails in step 7, known
-     - 36 s
+     - pass
+     - 40 s
    * - ``np_end_time_logs``
      - ticks apart, completions free
      - abc bmc3
@@ -391,6 +385,9 @@ repository, and all but two made the proof fail with a counterexample.
      - a piece takes the splitter's age without the tick of its issue cycle (``tag_age_q`` loaded
        from ``split_age``)
      - fails in step 9
+   * - ``np_end_time_egress``
+     - an expired request in the input buffer waits for the splitter (``pass_valid`` held low)
+     - fails in step 7
 
 The side-queue change survives because order within a line does not depend on which eligible slot
 goes first. A parked request waits on the slots of its line ahead of it, so it cannot become

@@ -272,7 +272,23 @@ package's value of 9 it ends between 8/8 and 9/8 of the period after the queue
 accepted it. A piece takes its request's age with the tick of its issue cycle
 counted, and a piece issued with the tick that expires its request ends at
 once. A request that arrives already expired, or that expires while it
-waits for tags, is answered without a tag. Every timeout is logged, including these
+waits for tags, is answered without a tag.
+
+A request can also expire in the input buffer while the splitter is held on
+the request ahead of it, because the far egress takes none of its pieces (no
+non-posted credit from the far host) or no tag is free. Requests can reach us
+older than the one ahead of them, since parked requests leave the side queue
+after younger ones and engine reads carry the atomic's age. We answer such a
+request from the buffer, ahead of the one in the splitter, with a tagless
+abort on a free lane, entry 0 first. For example, a read that arrives expired
+behind a 2 KiB read whose pieces the far egress holds back gets its Completer
+Abort within a few cycles, and not when the long read expires up to a period
+later. Only aborts of different requests change places this way, and an
+expired request never reaches the far host, so the order of same-line atomics
+still holds. The buffer's abort waits in a cycle in which the splitter issues
+a piece or ends a request, because both drive the same outputs.
+
+Every timeout is logged, including these
 and the atomics of the engine that time out after their data arrived. The service,
 the splitter and the engine each keep one timeout log in a register until an event
 slot of the lanes is free, and the next timeout of that source waits for it.
@@ -304,7 +320,8 @@ send such aborts on a header-only path of their own. Two pickers, one over the
 even tags and one over the odd tags, each feed a one-entry stage, so two aborts
 leave per cycle. A request that the splitter answers without a tag, because
 the far side went down or it expired before any piece went out, takes a lane
-that neither stage uses. The rewriter builds the headers like any other end and
+that neither stage uses, and so does an expired request answered from the
+input buffer. The rewriter builds the headers like any other end and
 hands the pair to the egress, which packs both into one beat ahead of its other
 traffic.
 

@@ -2,7 +2,8 @@
 // Requests from the lock stage, and the reads of the atomic engine, wait in a two-entry
 // buffer and are cut into pieces, one per cycle, each taking the lowest free tag. A
 // request that expires, or whose far side goes down, before all its pieces are out is
-// cut short and the rest is answered with a completer abort.
+// cut short and the rest is answered with a completer abort. A buffered request that
+// expires while the splitter is held on the one ahead is answered from the buffer.
 module edy_np_split
   import edy_pkg::*;
   import edy_np_pkg::*;
@@ -135,6 +136,10 @@ module edy_np_split
 
   logic                     split_abort_req;
   logic                     split_abort_fire;
+  logic                     own_abort_go;
+  logic                     own_log;
+  logic                     own_finished;
+  rw_cmd_t                  own_abort_cmd;
   logic                     split_done;
   logic                     split_done_request;
 
@@ -168,6 +173,19 @@ module edy_np_split
   np_req_t         head_req;
   split_in_t       in_entry;
   logic            in_orphan;
+
+  // Expired request answered from the buffer past the splitter
+  logic            pass_index;
+  // The buffer keeps its own orphan flag, and an abort needs few request fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  split_in_t       pass_entry;
+  np_req_t         pass_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            pass_valid;
+  logic            pass_orphan;
+  logic            pass_go;
+  logic            pass_fire;
+  rw_cmd_t         pass_cmd;
 
   function automatic split_in_t aged(input split_in_t request, input logic tick);
     split_in_t result;
@@ -210,10 +228,12 @@ module edy_np_split
       entry  = inbuf_q;
       valid  = inbuf_valid_q;
       orphan = inbuf_orphan_q | {2{err_trk_req_down}};
-      if (load) begin
+      if (load || (pass_fire && pass_index == 1'b0)) begin
         entry[0]  = entry[1];
         valid     = {1'b0, valid[1]};
         orphan[0] = orphan[1];
+      end else if (pass_fire) begin
+        valid[1] = 1'b0;
       end
       for (int e = 0; e < 2; e++) begin
         entry[e] = aged(entry[e], age_tick_q);
@@ -243,16 +263,22 @@ module edy_np_split
     return {first ? first_be : 4'hF, last ? last_be : 4'hF};
   endfunction
 
+  // Byte count of a whole request; the extent of a CAS is half its payload
+  function automatic logic [12:0] request_bytes(input tlp_kind_e kind, input logic [10:0] dw,
+                                                input logic [3:0] first_be,
+                                                input logic [3:0] last_be);
+    case (kind)
+      KIND_MRD: return read_byte_count(dw, first_be, last_be);
+      KIND_CAS: return 13'({dw, 1'b0});
+      default: return 13'({dw, 2'b00});
+    endcase
+  endfunction
+
   // Request geometry at loading
   always_comb begin
     accept_len_dw = length_dw(head_req.hdr.length);
-    case (head_req.kind)
-      KIND_MRD:
-      accept_total = read_byte_count(accept_len_dw, head_req.hdr.first_be, head_req.hdr.last_be);
-      // The extent of a CAS is half its payload
-      KIND_CAS: accept_total = 13'({accept_len_dw, 1'b0});
-      default: accept_total = 13'({accept_len_dw, 2'b00});
-    endcase
+    accept_total  = request_bytes(head_req.kind, accept_len_dw, head_req.hdr.first_be,
+                                  head_req.hdr.last_be);
     if (head_req.kind != KIND_MRD) begin
       accept_piece_dw = 11'd1024;
     end else if (cfg_trk_cpl.max_read_req >= 3'd2) begin
@@ -396,9 +422,9 @@ module edy_np_split
   // With nothing issued the abort takes a free lane of the abort path, else it follows the
   // served pieces on the command port
   // An abort for a request that expired waits until its timeout can be logged
-  assign split_log = split_abort_req && (split_age_q >= AGE_EXPIRED) && !err_trk_cpl_down;
-  assign split_abort_go = split_abort_req && (!split_log || split_log_ok);
-  assign split_abort_fire = split_abort_go &&
+  assign own_log = split_abort_req && (split_age_q >= AGE_EXPIRED) && !err_trk_cpl_down;
+  assign own_abort_go = split_abort_req && (!own_log || split_log_ok);
+  assign split_abort_fire = own_abort_go &&
                             (split_first_q ? abt_lane_free : (!svc_valid_q && rw_trk_cmd_ready));
 
   assign issue = split_valid_q && !split_stall && !split_expired && !prev_ended && alloc_valid &&
@@ -410,28 +436,66 @@ module edy_np_split
   assign split_done_request = split_cut && (split_first_q || prev_waiting);
 
   always_comb begin
-    split_abort_cmd                    = '0;
-    split_abort_cmd.action             = ACT_END;
-    split_abort_cmd.status             = CPL_CA;
-    split_abort_cmd.no_stamp           = 1'b1;
-    split_abort_cmd.rec.req_id         = split_req_q.hdr.req_id;
-    split_abort_cmd.rec.tag            = split_req_q.hdr.tag;
-    split_abort_cmd.rec.tc             = split_req_q.hdr.tc;
-    split_abort_cmd.rec.attr           = split_req_q.hdr.attr;
-    split_abort_cmd.rec.orig_remaining = split_remaining_q;
-    split_abort_cmd.rec.win            = split_req_q.win;
-    split_abort_cmd.rec.atomic         = split_atomic;
-    split_abort_cmd.rec.engine         = split_engine_q;
-    split_abort_cmd.rec.locked         = split_locked_q;
-    split_abort_cmd.rec.lock_idx       = split_lock_idx_q;
+    own_abort_cmd                    = '0;
+    own_abort_cmd.action             = ACT_END;
+    own_abort_cmd.status             = CPL_CA;
+    own_abort_cmd.no_stamp           = 1'b1;
+    own_abort_cmd.rec.req_id         = split_req_q.hdr.req_id;
+    own_abort_cmd.rec.tag            = split_req_q.hdr.tag;
+    own_abort_cmd.rec.tc             = split_req_q.hdr.tc;
+    own_abort_cmd.rec.attr           = split_req_q.hdr.attr;
+    own_abort_cmd.rec.orig_remaining = split_remaining_q;
+    own_abort_cmd.rec.win            = split_req_q.win;
+    own_abort_cmd.rec.atomic         = split_atomic;
+    own_abort_cmd.rec.engine         = split_engine_q;
+    own_abort_cmd.rec.locked         = split_locked_q;
+    own_abort_cmd.rec.lock_idx       = split_lock_idx_q;
     if (split_first_q && split_is_read_q) begin
-      split_abort_cmd.rec.start_addr = {
+      own_abort_cmd.rec.start_addr = {
         split_addr_lo_q[6:2], first_byte_offset(split_req_q.hdr.first_be)
       };
     end else begin
-      split_abort_cmd.rec.start_addr = {split_addr_lo_q[6:2], 2'b00};
+      own_abort_cmd.rec.start_addr = {split_addr_lo_q[6:2], 2'b00};
     end
   end
+
+  // A buffered request that has expired behind a held splitter is answered from the
+  // buffer, ahead of the request in the splitter. Nothing of it has left, so it needs
+  // one tagless abort on a free lane and no tag. It waits while the splitter issues or
+  // finishes a request, because both use the same outputs toward the tracker.
+  assign pass_index = !(inbuf_valid_q[0] && inbuf_q[0].lck.req.age >= AGE_EXPIRED);
+  assign pass_entry = inbuf_q[pass_index];
+  assign pass_req   = pass_entry.lck.req;
+
+  always_comb begin
+    pass_cmd                    = '0;
+    pass_cmd.action             = ACT_END;
+    pass_cmd.status             = CPL_CA;
+    pass_cmd.no_stamp           = 1'b1;
+    pass_cmd.rec.req_id         = pass_req.hdr.req_id;
+    pass_cmd.rec.tag            = pass_req.hdr.tag;
+    pass_cmd.rec.tc             = pass_req.hdr.tc;
+    pass_cmd.rec.attr           = pass_req.hdr.attr;
+    pass_cmd.rec.orig_remaining = request_bytes(pass_req.kind, length_dw(pass_req.hdr.length),
+                                                pass_req.hdr.first_be, pass_req.hdr.last_be);
+    pass_cmd.rec.win            = pass_req.win;
+    pass_cmd.rec.atomic         = pass_entry.engine || (pass_req.kind == KIND_FETCHADD) ||
+                                  (pass_req.kind == KIND_SWAP) || (pass_req.kind == KIND_CAS);
+    pass_cmd.rec.engine         = pass_entry.engine;
+    pass_cmd.rec.locked         = pass_entry.lck.locked;
+    pass_cmd.rec.lock_idx       = pass_entry.lck.lock_idx;
+    if (pass_req.kind == KIND_MRD) begin
+      pass_cmd.rec.start_addr = {pass_req.hdr.addr[6:2], first_byte_offset(pass_req.hdr.first_be)};
+    end else begin
+      pass_cmd.rec.start_addr = {pass_req.hdr.addr[6:2], 2'b00};
+    end
+  end
+
+  assign pass_valid = split_valid_q && !split_cut && !issue && !err_trk_cpl_down &&
+                      inbuf_valid_q[pass_index] && (pass_req.age >= AGE_EXPIRED);
+  assign pass_orphan = inbuf_orphan_q[pass_index] || err_trk_req_down;
+  assign pass_go = pass_valid && !pass_orphan && split_log_ok;
+  assign pass_fire = pass_valid && (pass_orphan || (split_log_ok && abt_lane_free));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -521,17 +585,21 @@ module edy_np_split
   assign split_age      = split_age_q;
   assign split_orphan   = split_orphan_q || err_trk_req_down;
   assign split_head     = split_first_q || prev_waiting;
-  assign split_lead     = split_first_q;
+  assign split_lead     = split_first_q || pass_valid;
   assign split_last     = piece_last;
   assign split_prev     = split_prev_q;
   assign split_link     = split_valid_q && !split_first_q && issue;
   assign split_cut_done = split_valid_q && !split_first_q && split_done && split_cut;
   assign split_cut_mark = !prev_ended;
-  assign split_finished = split_done && split_done_request;
-  assign split_win      = split_req_q.win;
-  assign split_locked   = split_locked_q;
-  assign split_engine   = split_engine_q;
-  assign split_lock_idx = split_lock_idx_q;
+  assign own_finished   = split_done && split_done_request;
+  assign split_finished = own_finished || pass_fire;
+  assign split_win      = pass_valid ? pass_entry.lck.req.win : split_req_q.win;
+  assign split_locked   = pass_valid ? pass_entry.lck.locked : split_locked_q;
+  assign split_engine   = pass_valid ? pass_entry.engine : split_engine_q;
+  assign split_lock_idx = pass_valid ? pass_entry.lck.lock_idx : split_lock_idx_q;
+  assign split_abort_go = own_abort_go || pass_go;
+  assign split_log      = own_log || (pass_valid && !pass_orphan);
+  assign split_abort_cmd = pass_valid ? pass_cmd : own_abort_cmd;
   assign split_busy     = split_valid_q || (np_fifo_count != '0);
 
   always_comb begin

@@ -189,12 +189,11 @@ write waits at most 9 beats behind other classes at the egress (unbounded),
 the translated range of translation to depth 10, and at the tracker with 32
 tags, to depth 12, that every accepted request gets at most one end and only
 while it is open. An expired request is proved to end with no run of more
-than 3 stalled cycles when the far egress is always ready and completions
-leave a lane free. The two proofs without one of these conditions fail, each
-on a fault of the tracker (`doc/units/formal.rst`). The protocol model passed all 23 of its runs before the
+than 3 stalled cycles when completions leave a lane free. The proof without
+this condition fails on a fault of the tracker (`doc/units/formal.rst`). The protocol model passed all 23 of its runs before the
 lock and atomic RTL was written (`make model`, about five minutes) and was not
 run again. `make test` passed all 424 of its test cases in the last `.ci/run`.
-`dv/known_failures.txt` lists two tracker proofs and four cover points.
+`dv/known_failures.txt` lists one tracker proof and four cover points.
 `make lint` and `make elab` are clean.
 Outside CI, the 94 top-level tests passed on Verilator with every module at
 start seed 2 and again at start seed 3, and on the simulator of `tools/`
