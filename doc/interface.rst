@@ -1069,5 +1069,9 @@ Error types
 The first error after the log is emptied stores its type and header in
 ``ERR_FIRST`` and ``ERR_HDR_LOG``. Events of one cycle are logged in the
 order end-of-TLP checks, translation, then completion checks, lower slot
-first. The error MSI-X request is raised while any unmasked status bit is
+first. A completion timeout is logged in the first cycle in which the
+completion checks leave a slot free, so a far host that sends a logged
+completion (bad, unexpected or poisoned) in both slots of every beat delays
+timeout logs until it stops. The Completer Abort of the request does not wait for its log unless at
+least 65,535 timeout logs are already waiting. The error MSI-X request is raised while any unmasked status bit is
 set.

@@ -288,10 +288,14 @@ expired request never reaches the far host, so the order of same-line atomics
 still holds. The buffer's abort waits in a cycle in which the splitter issues
 a piece or ends a request, because both drive the same outputs.
 
-Every timeout is logged, including these
-and the atomics of the engine that time out after their data arrived. The service,
-the splitter and the engine each keep one timeout log in a register until an event
-slot of the lanes is free, and the next timeout of that source waits for it.
+Every timeout is logged, including these and the atomics of the engine that time
+out after their data arrived. The service, the splitter and the engine each count
+their pending timeout logs in ``edy_np_log``, and a pending log leaves in an event
+slot that neither completion lane uses in that cycle. The abort does not wait for
+its log, because a far host that sends a logged completion on both lanes in every
+beat would otherwise hold every later timeout for as long as it goes on. Logs of
+one source that wait together leave with the header of the first of them. A
+source waits only when its count is full, at 65,535 pending logs.
 
 Requester side down. While ``err_trk_req_down`` is high every allocated tag is
 marked orphaned, and so is every request in the input buffer and the splitter.

@@ -1,4 +1,4 @@
-// Error events of the tracker: the lanes' events and the timeout logs held for a free slot
+// Error events of the tracker: the lanes' events and the pending timeout logs
 module edy_np_log
   import edy_pkg::*;
   import edy_np_pkg::*;
@@ -13,7 +13,7 @@ module edy_np_log
     input  logic     svc_fire,
     input  logic     svc_log,
     input  err_evt_t svc_evt,
-    output logic     held_valid_q,
+    output logic     svc_log_full,
 
     input  logic    split_log,
     input  logic    split_finished,
@@ -32,22 +32,25 @@ module edy_np_log
     output err_evt_t [N_SLOT-1:0] trk_err_evt
 );
 
-  // A timeout log is held for one free event slot, and the next timeout from the same
-  // source waits for it. Taking the slot from a register keeps the lane checks out of the
-  // service path. The service, the splitter's expired requests and the engine's atomics
-  // each have a slot, so each waits on its own flop only.
-  err_evt_t held_evt_q;
-  err_evt_t split_held_evt_q;
-  logic     split_held_q;
-  err_evt_t atm_held_evt_q;
-  logic     atm_held_q;
-  logic     split_log_fire;
-  err_evt_t split_evt;
-  err_evt_t atm_evt;
+  // Timeout logs are counted per source (service, splitter, engine) and leave in event
+  // slots that the lanes leave free. A source waits only when its count is full, because
+  // a far host that logs a completion on both lanes in every beat would otherwise hold
+  // its aborts back for as long as it goes on. Logs waiting together carry the header of
+  // the first of them.
+  localparam int unsigned N_SOURCE = 3;
+  localparam int unsigned PENDING_W = 16;
+  localparam logic [PENDING_W-1:0] PENDING_MAX = '1;
 
-  assign split_log_ok   = !split_held_q;
-  assign split_log_fire = split_log && split_finished;
-  assign trk_atm_log_ok = !atm_held_q;
+  logic     [N_SOURCE-1:0][PENDING_W-1:0] pending_q;
+  err_evt_t [N_SOURCE-1:0]                held_evt_q;
+  logic     [N_SOURCE-1:0]                log_new;
+  err_evt_t [N_SOURCE-1:0]                new_evt;
+  err_evt_t                               split_evt;
+  err_evt_t                               atm_evt;
+
+  assign svc_log_full   = (pending_q[0] == PENDING_MAX);
+  assign split_log_ok   = (pending_q[1] != PENDING_MAX);
+  assign trk_atm_log_ok = (pending_q[2] != PENDING_MAX);
 
   always_comb begin
     split_evt                = '0;
@@ -65,53 +68,40 @@ module edy_np_log
     atm_evt.hdr.attr         = atm_trk_log_rec.attr;
     atm_evt.hdr.addr[6:0]    = atm_trk_log_rec.start_addr;
     atm_evt.hdr.byte_count   = 12'(atm_trk_log_rec.piece_bytes);
+
+    log_new = {atm_trk_log, split_log && split_finished, svc_fire && svc_log};
+    new_evt = {atm_evt, split_evt, svc_evt};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      trk_err_evt      <= '0;
-      held_evt_q       <= '0;
-      held_valid_q     <= 1'b0;
-      split_held_evt_q <= '0;
-      split_held_q     <= 1'b0;
-      atm_held_evt_q   <= '0;
-      atm_held_q       <= 1'b0;
+      trk_err_evt <= '0;
+      pending_q   <= '0;
+      held_evt_q  <= '0;
     end else begin
-      logic     [2:0] pending;
-      err_evt_t [2:0] held;
-      logic     [1:0] free;
-      pending = {atm_held_q, split_held_q, held_valid_q};
-      held    = {atm_held_evt_q, split_held_evt_q, held_evt_q};
-      free    = {!lane_evt[1].valid, !lane_evt[0].valid};
+      logic [1:0] free;
+      free = {!lane_evt[1].valid, !lane_evt[0].valid};
       trk_err_evt <= lane_evt;
 
-      // Held logs fill the free lanes, lane 1 first
-      for (int k = 0; k < 3; k++) begin
-        if (pending[k] && free[1]) begin
-          trk_err_evt[1] <= held[k];
+      // Pending logs fill the free lanes, lane 1 first, one per source
+      for (int k = 0; k < N_SOURCE; k++) begin
+        logic                 taken;
+        logic [PENDING_W-1:0] left;
+        taken = 1'b0;
+        if (pending_q[k] != '0 && free[1]) begin
+          trk_err_evt[1] <= held_evt_q[k];
           free[1] = 1'b0;
-          pending[k] = 1'b0;
-        end else if (pending[k] && free[0]) begin
-          trk_err_evt[0] <= held[k];
+          taken   = 1'b1;
+        end else if (pending_q[k] != '0 && free[0]) begin
+          trk_err_evt[0] <= held_evt_q[k];
           free[0] = 1'b0;
-          pending[k] = 1'b0;
+          taken   = 1'b1;
         end
-      end
-      held_valid_q <= pending[0];
-      split_held_q <= pending[1];
-      atm_held_q   <= pending[2];
-
-      if (svc_fire && svc_log) begin
-        held_evt_q   <= svc_evt;
-        held_valid_q <= 1'b1;
-      end
-      if (split_log_fire) begin
-        split_held_evt_q <= split_evt;
-        split_held_q     <= 1'b1;
-      end
-      if (atm_trk_log) begin
-        atm_held_evt_q <= atm_evt;
-        atm_held_q     <= 1'b1;
+        left = pending_q[k] - PENDING_W'(taken);
+        pending_q[k] <= left + PENDING_W'(log_new[k]);
+        if (log_new[k] && left == '0) begin
+          held_evt_q[k] <= new_evt[k];
+        end
       end
     end
   end

@@ -43,7 +43,7 @@ module edy_np_serve
 
     input logic        err_trk_req_down,
     input logic [15:0] cfg_trk_bdf,
-    input logic        log_held_q,
+    input logic        svc_log_full,
 
     // Stage contents, for the splitter stall and the flush
     output logic                                look_valid_q,
@@ -275,8 +275,8 @@ module edy_np_serve
     svc_token_discard = svc_discard || (svc_cmd.action == ACT_END);
   end
 
-  // A timeout log waits for the previous one of the service to leave its register
-  assign svc_log_ok = !svc_log || !log_held_q;
+  // A timeout waits only while the log unit's count of service logs is full
+  assign svc_log_ok = !svc_log || !svc_log_full;
   assign svc_fire   = svc_valid_q && rw_trk_cmd_ready && svc_log_ok;
 
   // Abort lanes: even and odd tags each have a picker and a stage, so two aborts leave

@@ -263,7 +263,7 @@ module edy_np_track
   logic     [TAG_IDX_W-1:0] svc_next_q;
   logic     [          1:0] abt_fire;
   logic     [          1:0] abt_done;
-  logic                     held_valid_q;
+  logic                     svc_log_full;
 
   edy_np_serve #(
       .N_TAG(N_TAG)
@@ -297,7 +297,7 @@ module edy_np_track
       .split_abort_cmd   (split_abort_cmd),
       .err_trk_req_down  (err_trk_req_down),
       .cfg_trk_bdf       (cfg_trk_cpl.bdf),
-      .log_held_q        (held_valid_q),
+      .svc_log_full      (svc_log_full),
       .look_valid_q      (look_valid_q),
       .look_tag_q        (look_tag_q),
       .svc_valid_q       (svc_valid_q),
@@ -334,7 +334,7 @@ module edy_np_track
       .svc_fire       (svc_fire),
       .svc_log        (svc_log),
       .svc_evt        (svc_evt),
-      .held_valid_q   (held_valid_q),
+      .svc_log_full   (svc_log_full),
       .split_log      (split_log),
       .split_finished (split_finished),
       .split_abort_cmd(split_abort_cmd),
