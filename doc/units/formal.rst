@@ -4,9 +4,7 @@ Formal proofs
 Each of the bridge's four invariants has SymbiYosys proofs on a single unit at small sizes: one
 atomic in flight per locked line (the lock stage), posted writes never blocked by other traffic
 (the egress scheduler), no crossing TLP outside its window's translated range (translation), and
-one completion per accepted non-posted request within the timeout (the tracker). The tracker's
-time proof holds only under conditions that the tracker does not meet yet, and one of its
-proofs fails on a fault of the tracker.
+one completion per accepted non-posted request within the timeout (the tracker).
 Each unit has a folder ``dv/unit/<unit>/formal`` with a wrapper that drives the unit from free
 inputs under a few assumptions, a checker bound into the unit that holds the properties as
 immediate assertions, and a ``.sby`` file whose first line says whether the proof is bounded and to
@@ -187,8 +185,7 @@ log toward the error unit. Anything handed on ends a run of stalls. The worst ru
 service path's own latency. A piece that times out with a tick is marked in the next cycle, and
 the service picker and look stage take two more before the command is offered. Counting runs
 keeps the bound apart from how busy the rewriter is and from how much work lies ahead of the
-request. A stream of timeouts, for example, leaves one stalled cycle after each command while
-its log is handed over, and those add up.
+request.
 
 At real scale, suppose the rewriter and the abort path are ready together at least once in
 every K cycles and W things are handed on ahead of the request after it expires. It then ends
@@ -198,47 +195,26 @@ the ordering queue accepted it, and ticks come every eighth of the period T, so 
 and a rewriter that is always ready ends within 604 cycles, inside the specification's
 9T/8 + 64. The proof does not bound W.
 
-The time proof needs a fair far side, and it runs in four forms:
+The time proof leaves everything around the tracker free. The far egress may hold requests
+back for the whole proof, completions may arrive on both lanes in every beat, and an age tick
+may fall in any cycle, including one that issues a piece. Earlier forms of the proof each held
+one of these back, and each found a fault of the tracker that has since been mended:
 
-.. list-table::
-   :header-rows: 1
+* A piece issued in the cycle of an age tick took its age from before the tick and expired one
+  tick late, so its Completer Abort came up to 10T/8 after acceptance.
+* A request that expired in the input buffer, behind one whose pieces the far egress did not
+  take, was answered only when the request ahead expired, up to a whole period later.
+* The abort of an expired request waited until the timeout log of the one before it had left,
+  and completions logged on both lanes in every beat kept that log out for as long as they went
+  on.
 
-   * - proof
-     - far egress
-     - completions
-     - age tick
-   * - ``np_end_time``
-     - always ready
-     - at least one cycle in every 2 with no completion header or end
-     - free
-   * - ``np_end_time_tick``
-     - always ready
-     - as above
-     - never in a cycle that issues a piece
-   * - ``np_end_time_egress``
-     - free
-     - as above
-     - as above
-   * - ``np_end_time_logs``
-     - always ready
-     - free
-     - as above
-
-``np_end_time``, ``np_end_time_tick`` and ``np_end_time_egress`` pass. ``np_end_time_logs`` finds a
-fault of the tracker, and it stays in ``dv/known_failures.txt`` until it is mended:
-
-* The splitter sends the abort of an expired request only after it could hand the timeout log of
-  the previous one to the error unit, and a held log leaves only in a cycle in which a completion
-  lane logs nothing. A far host that sends a logged completion (unexpected, bad or poisoned) on
-  both lanes in every beat keeps every later timeout from ending, for as long as it goes on
-  (``np_end_time_logs``).
-
-All five proofs are bounded at 12 cycles. The tracker takes its first request in cycle 1, so up
-to 11 requests arrive. A sixth run (``np_end_cover``, same wrapper, cover mode, 13 cycles)
+Both proofs are bounded at 12 cycles. The tracker takes its first request in cycle 1, so up
+to 11 requests arrive. A third run (``np_end_cover``, same wrapper, cover mode, 13 cycles)
 reaches an abort of a request that arrived expired in step 3, a status end in step 8, the end of
 a forwarded read and of an engine read in step 9, and a drop and the end of a read of several
 pieces in step 12. The proofs at 12 cycles therefore stop one cycle short of the first split
-read's end. The safety proof takes about a minute and a half at 12 cycles. Each further cycle
+read's end. The safety proof takes between a minute and a half and nine minutes at 12 cycles,
+depending on the load. Each further cycle
 makes it about five times longer, and a run of ``np_end`` at 13 cycles, outside CI, passed in 8
 minutes. abc pdr had not converged on the safety properties after five minutes, so they are
 bounded as well.
@@ -290,39 +266,22 @@ Results
      - abc bmc3
      - 12 cycles
      - pass
-     - 82 s
+     - 520 s
    * - ``np_end_time``, stalls after expiry
-     - as above, fair far side
+     - as above, far egress, completions and age tick free
      - abc bmc3
      - 12 cycles
      - pass
-     - 25 s
+     - 46 s
    * - ``np_end_cover``, every kind of end reached
      - as above
      - smtbmc yices
      - 13 cycles
      - all eight covers reached
-     - 38 s
-   * - ``np_end_time_tick``
-     - as above, no tick in a cycle that issues a piece
-     - abc bmc3
-     - 12 cycles
-     - pass
-     - 30 s
-   * - ``np_end_time_egress``
-     - ticks apart, far egress free
-     - abc bmc3
-     - 12 cycles
-     - pass
-     - 40 s
-   * - ``np_end_time_logs``
-     - ticks apart, completions free
-     - abc bmc3
-     - 12 cycles
-     - fails in step 8, known
-     - 35 s
+     - 58 s
 
-Run times are wall-clock times of ``make formal`` on a machine shared with other jobs.
+Run times are wall-clock times on a machine shared with other jobs, of ``make formal`` or, for
+the tracker, of each ``.sby`` file run alone while other proofs and builds ran beside it.
 
 Every proof was also made to fail. Each change below was made in a scratch copy of the
 repository, and all but two made the proof fail with a counterexample.
@@ -378,16 +337,20 @@ repository, and all but two made the proof fail with a counterexample.
    * - ``np_end``
      - the look stage no longer drops the rest of a chain after its end (``tag_head_discard_q``)
      - passes (see below)
-   * - ``np_end_time_tick``
+   * - ``np_end_time``
      - the splitter no longer sees a request's own expiry (``split_expired`` only on far down)
      - fails in step 6
    * - ``np_end_time``
      - a piece takes the splitter's age without the tick of its issue cycle (``tag_age_q`` loaded
        from ``split_age``)
-     - fails in step 9
-   * - ``np_end_time_egress``
+     - fails in step 8
+   * - ``np_end_time``
      - an expired request in the input buffer waits for the splitter (``pass_valid`` held low)
      - fails in step 7
+   * - ``np_end_time``
+     - the splitter's abort waits until its previous timeout log has left (``split_log_ok`` only
+       with no log pending)
+     - fails in step 8
 
 The side-queue change survives because order within a line does not depend on which eligible slot
 goes first. A parked request waits on the slots of its line ahead of it, so it cannot become

@@ -28,18 +28,8 @@ module edy_np_end_chk
     input logic                  trk_tx_np_valid,
     input logic                  tx_trk_np_ready,
     input err_evt_t [N_SLOT-1:0] trk_err_evt,
-    input logic                  age_tick_q,
-    input logic                  split_issue
+    input logic                  age_tick_q
 );
-
-  // A piece issued in the cycle of an age tick takes its age from before the tick, so it
-  // expires one tick late. NP_END_TICK_APART keeps ticks off those cycles to show the
-  // bound on everything else.
-`ifdef NP_END_TICK_APART
-  always_comb begin
-    if (rst_n) assume (!(age_tick_q && split_issue));
-  end
-`endif
 
   logic            lck_take;
   logic            atm_take;
@@ -227,6 +217,5 @@ bind edy_np_track edy_np_end_chk u_end_chk (
     .trk_tx_np_valid   (trk_tx_np_valid),
     .tx_trk_np_ready   (tx_trk_np_ready),
     .trk_err_evt       (trk_err_evt),
-    .age_tick_q        (trk_oq_age_tick),
-    .split_issue       (split_issue)
+    .age_tick_q        (trk_oq_age_tick)
 );

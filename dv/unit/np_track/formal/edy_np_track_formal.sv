@@ -3,9 +3,7 @@ module edy_np_track_formal
   import edy_pkg::*;
   import edy_np_pkg::*;
 #(
-    parameter int unsigned TICK_SPACING = 4,
-    parameter int unsigned TX_GAP       = 0,
-    parameter int unsigned QUIET_GAP    = 0
+    parameter int unsigned TICK_SPACING = 4
 ) (
     input logic clk,
 
@@ -302,33 +300,6 @@ module edy_np_track_formal
     end else if (rw_done) begin
       rw_busy_q <= 1'b0;
     end
-  end
-
-  // With TX_GAP set, the far egress takes a request at least once in every TX_GAP cycles
-  logic [3:0] tx_wait_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) tx_wait_q <= '0;
-    else tx_wait_q <= tx_ready ? 4'd0 : tx_wait_q + 4'd1;
-  end
-
-  always_comb begin
-    if (TX_GAP != 0 && tx_wait_q >= 4'(TX_GAP - 1)) assume (tx_ready);
-  end
-
-  // With QUIET_GAP set, no completion starts or ends at least once in every QUIET_GAP cycles
-  logic [3:0] busy_q;
-  logic       quiet;
-
-  assign quiet = (cpl_valid == '0) && (cpl_eop == '0);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) busy_q <= '0;
-    else busy_q <= quiet ? 4'd0 : busy_q + 4'd1;
-  end
-
-  always_comb begin
-    if (QUIET_GAP != 0 && busy_q >= 4'(QUIET_GAP - 1)) assume (quiet);
   end
 
   // The age tick is cut from its counter in the script. Ticks come at least TICK_SPACING + 1

@@ -1,4 +1,4 @@
-# Bounded, depth 12: an expired request ends with no run of over 3 stalled cycles, fair far side
+# Bounded, depth 12: an expired request ends with no run of over 3 stalled cycles
 [options]
 mode bmc
 depth 12
@@ -7,7 +7,7 @@ depth 12
 abc bmc3
 
 [script]
-read_slang -D EDY_RAM_BEHAVIOURAL edy_pkg.sv edy_ram_pkg.sv edy_np_pkg.sv edy_ram_sp.sv edy_np_pick.sv edy_np_fifo2.sv edy_np_split.sv edy_np_match.sv edy_np_timer.sv edy_np_record.sv edy_np_serve.sv edy_np_log.sv edy_np_inflight.sv edy_np_track.sv edy_np_end_chk.sv edy_np_track_formal.sv --top edy_np_track_formal -D NP_END_TIME -G TX_GAP=1 -G QUIET_GAP=2
+read_slang -D EDY_RAM_BEHAVIOURAL edy_pkg.sv edy_ram_pkg.sv edy_np_pkg.sv edy_ram_sp.sv edy_np_pick.sv edy_np_fifo2.sv edy_np_split.sv edy_np_match.sv edy_np_timer.sv edy_np_record.sv edy_np_serve.sv edy_np_log.sv edy_np_inflight.sv edy_np_track.sv edy_np_end_chk.sv edy_np_track_formal.sv --top edy_np_track_formal -D NP_END_TIME
 prep -top edy_np_track_formal
 cutpoint w:dut.trk_oq_age_tick
 

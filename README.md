@@ -188,12 +188,12 @@ that nothing is lost or duplicated to depth 14 at 8 entries, that a posted
 write waits at most 9 beats behind other classes at the egress (unbounded),
 the translated range of translation to depth 10, and at the tracker with 32
 tags, to depth 12, that every accepted request gets at most one end and only
-while it is open. An expired request is proved to end with no run of more
-than 3 stalled cycles when completions leave a lane free. The proof without
-this condition fails on a fault of the tracker (`doc/units/formal.rst`). The protocol model passed all 23 of its runs before the
-lock and atomic RTL was written (`make model`, about five minutes) and was not
-run again. `make test` passed all 424 of its test cases in the last `.ci/run`.
-`dv/known_failures.txt` lists one tracker proof and four cover points.
+while it is open, and that an expired request ends with no run of more than
+3 stalled cycles whatever the far egress, the completions and the age tick
+do. The protocol model passed all 23 of its runs before the lock and atomic
+RTL was written (`make model`, about five minutes) and was not run again.
+`make test` passed all 424 of its test cases in the last `.ci/run`.
+`dv/known_failures.txt` lists four top-level tests and four cover points.
 `make lint` and `make elab` are clean.
 Outside CI, the 94 top-level tests passed on Verilator with every module at
 start seed 2 and again at start seed 3, and on the simulator of `tools/`
@@ -226,7 +226,6 @@ Each line gives the issue and its reason.
   requester side going down, and do not bound how much work can be handed on
   ahead of an expired request. The lock-stage proof is bounded at
   depth 14.
-  and the lock-stage proof is bounded at depth 14.
 - Fourteen bins of four cover points of the test plan are never hit, because
   no test sends what they need. These are malformed TLPs, controller errors,
   unknown requester IDs and requests toward a down peer on side B, completion
