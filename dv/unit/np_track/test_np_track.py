@@ -313,6 +313,30 @@ async def test_timeout_short(dut):
 
 
 @np_test
+async def test_expired_behind_held_splitter(dut):
+    """Reads that arrive expired behind reads whose pieces the far egress does not take are
+    answered from the input buffer at once, and the reads ahead finish once the egress moves."""
+    bench = Bench(dut, seed=71, n_tag=N_TAG)
+    await bench.reset()
+    bench.np_ready_prob = 0.0
+    held = [bench.add_read(0x7700_0000, 300), bench.add_read(0x7701_0000, 16)]
+    expired = [bench.add_read(0x7702_0000 + index * 4096, 16, age=AGE_EXPIRED, expect_status=CPL_CA,
+                              status_at=0, bridge_status=True, pieces=False) for index in range(3)]
+    assert await bench.run_until(lambda: all(bench.checks[ident].done for ident in expired), 200), \
+        "expired reads not answered while the reads ahead were held"
+    for ident in expired:
+        check = bench.checks[ident]
+        assert check.done_cycle - check.accept_cycle < 20, \
+            f"expired read {ident} answered {check.done_cycle - check.accept_cycle} cycles after acceptance"
+    assert not any(bench.checks[ident].done for ident in held), "a held read ended"
+
+    bench.np_ready_prob = 1.0
+    assert await bench.run_until(bench.all_done, 3000), "held reads did not finish"
+    assert len(events_of(bench, ERR_CPL_TIMEOUT)) == len(expired), "timeouts not logged once each"
+    bench.finish()
+
+
+@np_test
 async def test_timeout_64ms(dut):
     """At the longest timeout, 65535 us, the age tick comes every eighth of the period at its
     real count: 65535 eighths of a microsecond of 66.625 cycles each."""
