@@ -520,7 +520,10 @@ the last dword of the request. A read that arrives after a write to
 A request that times out ends with Completer Abort for its remaining bytes and
 is logged on the side where the request was issued, with no header. A late
 completion of it is dropped and logged as an unexpected completion on the side
-where it arrives. Its tag is not reused until its late
+where it arrives. A request that times out while it waits inside the bridge
+behind another request is answered without waiting for that request, so the
+Completer Aborts of timeouts keep no order with the completions of other
+requests. Its tag is not reused until its late
 completions have all arrived, the far link has dropped, or a fixed quarantine
 of 2^27 to 2^28 cycles (252 ms to 504 ms, longer than any completion latency
 the bridge accepts) has passed, so a late completion can never reach a new
@@ -1066,5 +1069,9 @@ Error types
 The first error after the log is emptied stores its type and header in
 ``ERR_FIRST`` and ``ERR_HDR_LOG``. Events of one cycle are logged in the
 order end-of-TLP checks, translation, then completion checks, lower slot
-first. The error MSI-X request is raised while any unmasked status bit is
+first. A completion timeout is logged in the first cycle in which the
+completion checks leave a slot free, so a far host that sends a logged
+completion (bad, unexpected or poisoned) in both slots of every beat delays
+timeout logs until it stops. The Completer Abort of the request does not wait for its log unless at
+least 65,535 timeout logs are already waiting. The error MSI-X request is raised while any unmasked status bit is
 set.

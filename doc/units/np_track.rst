@@ -117,11 +117,13 @@ The record of a new piece is written from a register in the cycle after the
 piece issues, so the RAM pins start from flops. If a read wants that bank in
 that cycle, the record moves to a retry register and is written in the next
 cycle ahead of every read. Each write is therefore done at most two cycles
-after the issue, and this is early enough because no stage can take a tag
-before the third cycle after its issue. A tag becomes a candidate of a picker
-only once it has landed or ended, and the earliest end is a far side going down
-in the cycle after the issue. The tag state takes that a cycle later, and the
-picker registers its summaries before it offers the tag. A request that the
+after the issue. A tag becomes a candidate of a picker only once it has landed
+or ended, and the picker registers its summaries before it offers the tag. The
+earliest end is a piece that expires with the age tick of its own issue cycle.
+Its tag state shows the end in the next cycle, so the service picker can offer
+it in the second cycle after the issue. In that cycle the record is either in
+the RAM already or is the retried write, which goes ahead of the service read
+of its bank, so the stage takes the tag only once the record is there. A request that the
 splitter answers without a tag never touches the RAM, because its abort
 carries the record from the splitter's own registers.
 
@@ -271,12 +273,34 @@ each microsecond. An age tick comes every ``CPL_TIMEOUT`` eighth-microsecond
 ticks, that is one eighth of the period, and is exported to the ordering queue
 as ``trk_oq_age_tick``. A request carries its age from the queue, and a piece
 ends with Completer Abort when its age reaches ``AGE_EXPIRED``, so with the
-package's value of 8 it ends between 7/8 and 8/8 of the period after the queue
-accepted it. A request that arrives already expired, or that expires while it
-waits for tags, is answered without a tag. Every timeout is logged, including these
-and the atomics of the engine that time out after their data arrived. The service,
-the splitter and the engine each keep one timeout log in a register until an event
-slot of the lanes is free, and the next timeout of that source waits for it.
+package's value of 9 it ends between 8/8 and 9/8 of the period after the queue
+accepted it. A piece takes its request's age with the tick of its issue cycle
+counted, and a piece issued with the tick that expires its request ends at
+once. A request that arrives already expired, or that expires while it
+waits for tags, is answered without a tag.
+
+A request can also expire in the input buffer while the splitter is held on
+the request ahead of it, because the far egress takes none of its pieces (no
+non-posted credit from the far host) or no tag is free. Requests can reach us
+older than the one ahead of them, since parked requests leave the side queue
+after younger ones and engine reads carry the atomic's age. We answer such a
+request from the buffer, ahead of the one in the splitter, with a tagless
+abort on a free lane, entry 0 first. For example, a read that arrives expired
+behind a 2 KiB read whose pieces the far egress holds back gets its Completer
+Abort within a few cycles, and not when the long read expires up to a period
+later. Only aborts of different requests change places this way, and an
+expired request never reaches the far host, so the order of same-line atomics
+still holds. The buffer's abort waits in a cycle in which the splitter issues
+a piece or ends a request, because both drive the same outputs.
+
+Every timeout is logged, including these and the atomics of the engine that time
+out after their data arrived. The service, the splitter and the engine each count
+their pending timeout logs in ``edy_np_log``, and a pending log leaves in an event
+slot that neither completion lane uses in that cycle. The abort does not wait for
+its log, because a far host that sends a logged completion on both lanes in every
+beat would otherwise hold every later timeout for as long as it goes on. Logs of
+one source that wait together leave with the header of the first of them. A
+source waits only when its count is full, at 65,535 pending logs.
 
 Requester side down. While ``err_trk_req_down`` is high every allocated tag is
 marked orphaned, and so is every request in the input buffer and the splitter.
@@ -305,7 +329,8 @@ send such aborts on a header-only path of their own. Two pickers, one over the
 even tags and one over the odd tags, each feed a one-entry stage, so two aborts
 leave per cycle. A request that the splitter answers without a tag, because
 the far side went down or it expired before any piece went out, takes a lane
-that neither stage uses. The rewriter builds the headers like any other end and
+that neither stage uses, and so does an expired request answered from the
+input buffer. The rewriter builds the headers like any other end and
 hands the pair to the egress, which packs both into one beat ahead of its other
 traffic.
 

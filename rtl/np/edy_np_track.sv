@@ -265,7 +265,7 @@ module edy_np_track
   logic     [TAG_IDX_W-1:0] svc_next_q;
   logic     [          1:0] abt_fire;
   logic     [          1:0] abt_done;
-  logic                     held_valid_q;
+  logic                     svc_log_full;
 
   edy_np_serve #(
       .N_TAG(N_TAG)
@@ -299,7 +299,7 @@ module edy_np_track
       .split_abort_cmd   (split_abort_cmd),
       .err_trk_req_down  (err_trk_req_down),
       .cfg_trk_bdf       (cfg_trk_cpl.bdf),
-      .log_held_q        (held_valid_q),
+      .svc_log_full      (svc_log_full),
       .look_valid_q      (look_valid_q),
       .look_tag_q        (look_tag_q),
       .svc_valid_q       (svc_valid_q),
@@ -336,7 +336,7 @@ module edy_np_track
       .svc_fire       (svc_fire),
       .svc_log        (svc_log),
       .svc_evt        (svc_evt),
-      .held_valid_q   (held_valid_q),
+      .svc_log_full   (svc_log_full),
       .split_log      (split_log),
       .split_finished (split_finished),
       .split_abort_cmd(split_abort_cmd),
@@ -427,6 +427,14 @@ module edy_np_track
       end
     end
   end
+
+  // A piece issued in the cycle of an age tick counts that tick, because the splitter's
+  // own copy of the age takes it in the same cycle and no longer holds the piece.
+  logic [AGE_W-1:0] issue_age;
+  logic             issue_expired;
+
+  assign issue_age = (age_tick_q && split_age < AGE_EXPIRED) ? split_age + 1'b1 : split_age;
+  assign issue_expired = (issue_age >= AGE_EXPIRED);
 
   // Tag state updates
 
@@ -612,10 +620,10 @@ module edy_np_track
           tag_lock_q[t] <= split_record.locked && !split_record.engine;
           tag_far_open_q[t] <= 1'b1;
           tag_landed_q[t] <= 1'b0;
-          tag_ended_q[t] <= 1'b0;
-          tag_bridge_end_q[t] <= 1'b0;
-          tag_timed_out_q[t] <= 1'b0;
-          tag_status_q[t] <= CPL_SC;
+          tag_ended_q[t] <= issue_expired;
+          tag_bridge_end_q[t] <= issue_expired;
+          tag_timed_out_q[t] <= issue_expired;
+          tag_status_q[t] <= issue_expired ? CPL_CA : CPL_SC;
           tag_poison_q[t] <= 1'b0;
           tag_orphan_q[t] <= split_orphan;
           tag_head_q[t] <= split_head;
@@ -631,7 +639,7 @@ module edy_np_track
           tag_head_frag_q[t] <= 1'b0;
           tag_tail_frag_q[t] <= 1'b0;
           tag_quar_q[t] <= '0;
-          tag_age_q[t] <= split_age;
+          tag_age_q[t] <= issue_age;
           tag_remaining_q[t] <= split_record.piece_bytes;
           tag_rel_next_q[t] <= {4'b0, split_record.start_addr[5:0]};
           tag_info_q[t] <= record_info(split_record);
