@@ -200,14 +200,6 @@ class SourceLinkBounceMidWrite(LinkDropBase):
     writes follow at once or 20 cycles after the return. The cut write never lands and every later
     write lands whole."""
 
-
-@case("test_link_down_mid_completion", timeout_us=10000)
-class LinkDownMidCompletion(ReadBase):
-    """Link B drops while host B sends the completion of a 512-byte read of host A. The cut
-    completion is dropped and logged as link down along with the drop, and never as an unexpected
-    or bad completion. The read ends with Completer Abort, and a read after the link returns gets
-    its data."""
-
     host_options = {"a": {"max_payload": 2}, "b": {"max_payload": 2}}
 
     async def scenario(self):
@@ -550,8 +542,19 @@ class BounceBehindAcceptedRead(BounceBase):
             await self.cycles(300)
             self.check_read(tag, new_offset, 64, f"after a {cycles}-cycle drop,")
         await self.quiet(timeout=60000)
+        self.finish()
 
 
+@case("test_link_down_mid_completion", timeout_us=10000)
+class LinkDownMidCompletion(ReadBase):
+    """Link B drops while host B sends the completion of a 512-byte read of host A. The cut
+    completion is dropped and logged as link down along with the drop, and never as an unexpected
+    or bad completion. The read ends with Completer Abort, and a read after the link returns gets
+    its data."""
+
+    host_options = {"a": {"max_payload": 2}, "b": {"max_payload": 2}}
+
+    async def scenario(self):
         await self.setup_reads(tags=2, hold=True)
         first, second = self.tags
         self.issue(0x1000, 512, first)
