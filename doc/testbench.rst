@@ -360,8 +360,9 @@ well above 90%.
 Cover points
 ------------
 
-After each test, the module's cocotb-coverage database is written to
-``coverage_<module>.yml``. The database keeps every test of the module run so
+After each test's run, before its final checks, the module's cocotb-coverage
+database is written to ``coverage_<module>.yml``, so a test that fails those
+checks still counts what it exercised. The database keeps every test of the module run so
 far, so the file holds the whole module once its last test has ended. The
 check adds the files of all modules together with cocotb-coverage's
 ``merge_coverage`` into ``coverage.yml``. Every cover point that the test plan

@@ -219,14 +219,16 @@ class EdyBaseTest(uvm_test):
         finally:
             self.drop_objection()
 
+    def extract_phase(self):
+        # The database holds every test of the module so far, so one file per
+        # module is rewritten after each test and the last write has it all.
+        # It is written ahead of the checks, so a test that fails them still
+        # counts what it exercised.
+        build = Path(os.environ.get("EDY_RESULTS_DIR", "."))
+        module = os.environ.get("COCOTB_TEST_MODULES", "tests").replace(",", "_")
+        coverage.report(logging.getLogger("cocotb.coverage").info, build / f"coverage_{module}.yml")
+
     def check_phase(self):
         errors = self.env.errors()
         if errors:
             raise AssertionError(f"{len(errors)} controller checks failed, first: {errors[0]}")
-
-    def report_phase(self):
-        # The database holds every test of the module so far, so one file per
-        # module is rewritten after each test and the last write has it all
-        build = Path(os.environ.get("EDY_RESULTS_DIR", "."))
-        module = os.environ.get("COCOTB_TEST_MODULES", "tests").replace(",", "_")
-        coverage.report(logging.getLogger("cocotb.coverage").info, build / f"coverage_{module}.yml")
