@@ -155,7 +155,7 @@ PNR_PARAMS_edy_np_path := N_TAG=32 N_LOCK=8
 # Core utilization in percent. The register file, the parser and the egress
 # need their die for their ports, and macros need room for their halos.
 PNR_UTILIZATION_DEFAULT := 55
-PNR_UTILIZATION_edy_regfile := 4
+PNR_UTILIZATION_edy_regfile := 3
 PNR_UTILIZATION_edy_rx_parse := 35
 PNR_UTILIZATION_edy_tx_arb := 25
 PNR_UTILIZATION_edy_sync_mem := 35
