@@ -208,14 +208,15 @@ one of these back, and each found a fault of the tracker that has since been men
   and completions logged on both lanes in every beat kept that log out for as long as they went
   on.
 
-Both proofs are bounded at 12 cycles. The tracker takes its first request in cycle 1, so up
-to 11 requests arrive. A third run (``np_end_cover``, same wrapper, cover mode, 13 cycles)
+The time proof is bounded at 12 cycles and the safety proof at 11. The tracker takes its first
+request in cycle 1, so up to 11 requests arrive. A third run (``np_end_cover``, same wrapper, cover mode, 13 cycles)
 reaches an abort of a request that arrived expired in step 3, a status end in step 8, the end of
 a forwarded read and of an engine read in step 9, and a drop and the end of a read of several
-pieces in step 12. The proofs at 12 cycles therefore stop one cycle short of the first split
-read's end. The safety proof takes between a minute and a half and nine minutes at 12 cycles,
-depending on the load. Each further cycle
-makes it about five times longer, and a run of ``np_end`` at 13 cycles, outside CI, passed in 8
+pieces in step 12. The time proof therefore stops one cycle short of the first split read's
+end, and the safety proof two. The safety proof takes about a minute at 11 cycles and between a
+minute and a half and nine minutes at 12 cycles, depending on the load, which ran past the
+900 s limit of ``make formal`` in CI, so CI proves it at 11. Each further cycle makes it about
+five times longer. Runs of ``np_end`` at 12 and 13 cycles, outside CI, passed in 520 s and 8
 minutes. abc pdr had not converged on the safety properties after five minutes, so they are
 bounded as well.
 
@@ -264,9 +265,9 @@ Results
    * - ``np_end``, one end per request
      - ``edy_np_track``, 32 tags, 8 lock entries
      - abc bmc3
-     - 12 cycles
+     - 11 cycles
      - pass
-     - 520 s
+     - 69 s
    * - ``np_end_time``, stalls after expiry
      - as above, far egress, completions and age tick free
      - abc bmc3

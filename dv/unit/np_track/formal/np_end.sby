@@ -1,7 +1,7 @@
-# Bounded, depth 12: one end per request at the tracker, 32 tags
+# Bounded, depth 11: one end per request at the tracker, 32 tags
 [options]
 mode bmc
-depth 12
+depth 11
 
 [engines]
 abc bmc3

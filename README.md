@@ -104,6 +104,7 @@ every test with its verdict and first failure message.
 | `make -C dv params-ends` | the tests of `ENDS_TESTS` in `dv/Makefile` at both ends of every parameter range |
 | `make model` | the Murphi models of the ordering protocol (outside CI) |
 | `make synth` | synthesis of the default build at 533 MHz on ASAP7 (outside CI) |
+| `make pnr` | synthesis, layout, sign-off checks and equivalence of each unit (outside CI, `syn/README.rst`) |
 
 `.ci/run` installs what the flow needs and runs `make lint`, `make test`,
 `make elab`, `make mutants`, `make formal` and `make coverage` side by side,
@@ -112,24 +113,7 @@ ended. Inside `make test` the targets run side by side too, the top-level
 modules are simulated four at a time, and the two parameter ends are built at
 the same time. The run therefore takes about as long as its longest step.
 
-The steps of the last `.ci/run`, in a fresh clone with an empty HOME on an
-8-core machine, took the times below, so the whole run ends in about eight
-minutes after the Python packages are installed.
-
-| Step | Time |
-|---|---|
-| `make lint` | 59 s |
-| `make test` | 456 s |
-| `make elab` | 5 s |
-| `make mutants` | 292 s |
-| `make formal` | 278 s |
-
-`make coverage` joined CI after that run and has not yet run inside
-`.ci/run`. From a clean build folder, with the three cores that CI gives it
-(`COVERAGE_JOBS=3`), it took 1,155 s on an 8-core machine that other jobs
-kept busy. Of that, 407 s went to the Verilator build and most of the rest to
-`test_targets`, the longest test module. It is probably the longest step now,
-but the whole CI run has not been timed with it.
+@@CITIMES@@
 
 The testbench is cocotb 2.1 with pyuvm and cocotb-coverage. Two cocotbext-pcie
 root complexes enumerate the bridge and hold host memory, and a Python
@@ -153,87 +137,119 @@ refused.
 | link-down containment, full tag table | within 400 cycles | 96 cycles at 32 tags, 208 at 256, 336 at 512 (64 queued reads and a posted backlog); 181 cycles with every tag, lock entry and side-queue slot in use | `make test` (`test_link_down_full_tags` at the default and both ends, `test_atomic_containment_full_tables`) |
 | 64-byte reads through a window, 10,000 cycles | not specified | 0.666 completions per cycle, the TX line rate of 64-byte completions | `make -C dv targets` |
 | one-dword register reads back to back, 10,000 cycles | not specified | 0.857 completions per cycle | `make -C dv targets` |
-| line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 97.2% (4,537 of 4,666 lines) | `make coverage` |
-| branch coverage of the same files | at least 90% | 97.4% (3,321 of 3,410 branches) | `make coverage` |
-| cover points named in the test plan | every bin with a goal hit | 23 points, all bins hit except 14 bins of four points, which are known failures | `make coverage` |
+@@COVERAGE@@
+
+### Synthesis
 
 Synthesis of the default build (`make synth`, ASAP7 slow corner, 1.876 ns
-clock, `syn/constraints.sdc`) gives 1,405,989 cells, of which 349,961 are
-registers, and 132 RAM macros. Its worst setup slack with ideal clocks and
-before any repair is -408 ps, and synthesis estimates that the layout
-(wires, clock tree, port buffers) misses the clock by 35 ps. The table splits
-registers, macros and the worst endpoint slack of that run by unit, both sides
-or both request paths together. Runs of nearly the same logic differ by up to
-about 270 ps in these slacks, because the worst paths are unbuffered fan-outs
-that placement repairs.
+clock, `syn/constraints.sdc`) gives 1,301,374 cells, of which 327,929 are
+registers, and 136 RAM macros. Its worst setup slack with ideal clocks
+and before any repair is -417 ps, and synthesis estimates that the layout
+(wires, clock tree, port buffers) misses the clock by 120 ps. The table splits registers, macros
+and the worst endpoint slack of that run by unit, both sides or both request
+paths together. Runs of nearly the same logic differ by 100 to 250 ps in
+these slacks, because the worst paths are unbuffered fan-outs that placement
+repairs.
 
 | Unit | Registers | RAM macros | Worst slack, ideal clocks |
 |---|---|---|---|
-| request paths (lock stage, tracker, atomic engine, rewriter) | 185,788 | 52 | -408 ps |
-| ordering queues | 74,346 | 64 | -338 ps |
-| translation | 34,756 | 0 | -148 ps |
-| egress | 17,648 | 0 | -272 ps |
-| local completers | 10,952 | 0 | -170 ps |
-| ingress parsers | 9,821 | 0 | -48 ps |
-| synchronization memory | 8,252 | 16 | -64 ps |
-| error units | 4,082 | 0 | -390 ps |
-| doorbell unit | 3,894 | 0 | met |
-| register file | 416 | 0 | met |
+| request paths (lock stage, tracker, atomic engine, rewriter) | 161,895 | 56 | -351 ps |
+| ordering queues | 74,238 | 64 | -417 ps |
+| translation | 34,756 | 0 | -119 ps |
+| egress | 17,670 | 0 | -311 ps |
+| local completers | 11,692 | 0 | -194 ps |
+| ingress parsers | 9,814 | 0 | -74 ps |
+| synchronization memory | 9,040 | 16 | -202 ps |
+| error units | 4,476 | 0 | -354 ps |
+| doorbell unit | 3,894 | 0 | -258 ps |
+| register file | 448 | 0 | met |
 
-`make mutants` runs the 45 rows of `dv/mutants/table.tsv`: 42 are killed by
+The worst paths of the whole design cross units, from the egress's source
+heads into the ordering queue's end count and credit take, which unit
+synthesis does not see.
+
+### Layout
+
+`make pnr` lays out each unit alone with the stock OpenROAD flow on ASAP7
+(`syn/README.rst`), with the port delays of `syn/constraints.sdc` on every
+port, and proves each routed netlist equal to its RTL. Every unit is laid out
+at the default build, except the request path, which is laid out with 32 tags
+and 8 lock entries. No unit has a router DRC or antenna violation, an open
+net, or a slew or capacitance violation. After the layout's repair every unit
+meets 533 MHz for setup at the WC and BC corners, but three miss hold, on
+paths from unit inputs into deep clock trees (see Known issues).
+
+@@PNR_TABLE@@
+
+### Verification
+
+`make mutants` runs the 42 rows of `dv/mutants/table.tsv`: 39 are killed by
 their tests, m04 is proved equivalent by eqy, and m34 and m56 are waived
-because the reset value that each drops is never read.
+because the reset value that each drops is never read. Three rows (m14, m50,
+m51) left the table because the retiming of the ordering queue and the
+synchronization memory removed their lines.
+
 `make formal` proves the lock stage's line ownership, same-line order and
 that nothing is lost or duplicated to depth 14 at 8 entries, that a posted
 write waits at most 9 beats behind other classes at the egress (unbounded),
 the translated range of translation to depth 10, and at the tracker with 32
-tags, to depth 12, that every accepted request gets at most one end and only
-while it is open, and that an expired request ends with no run of more than
-3 stalled cycles whatever the far egress, the completions and the age tick
-do. The protocol model passed all 23 of its runs before the lock and atomic
-RTL was written (`make model`, about five minutes) and was not run again.
-`make test` passed all 424 of its test cases in the last `.ci/run`.
-`dv/known_failures.txt` lists four top-level tests and four cover points.
-`make lint` and `make elab` are clean.
-Outside CI, the 94 top-level tests passed on Verilator with every module at
-start seed 2 and again at start seed 3, and on the simulator of `tools/`
-from each module's own start seed. Every unit testbench passed on Verilator
-at start seeds 1, 2 and 3. Place and route and equivalence of a routed
-netlist have not been run on this design.
+tags, to depth 11, that every accepted request gets at most one end and only
+while it is open, and to depth 12 that an expired request ends with no run of
+more than 3 stalled cycles whatever the far egress, the completions and the age tick
+do. These tracker proofs found three faults (a piece issued in an age-tick
+cycle missed that tick, an expired request waited behind a request that the
+far egress held, and timeout aborts waited for their logs), which are fixed.
+The protocol model passed all 23 of its runs before the lock and atomic RTL
+was written (`make model`, about five minutes) and was not run again.
+
+@@TESTS@@
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- The design misses 533 MHz in synthesis: -408 ps worst slack with ideal
-  clocks before repair, -35 ps in the layout estimate. By unit synthesis
+- The design misses 533 MHz in synthesis: -417 ps worst slack with ideal clocks
+  before repair, and the layout estimate misses the clock by 120 ps. By unit synthesis
   (`make synth SYNTH_TOP=...`) the ordering queue misses by 249 ps, the
-  request path by 222 ps, in the atomic engine's ALU register and the
-  splitter's size of the next piece, the egress by 131 ps and the
-  synchronization memory by 59 ps, in its ALU add, while the local completer
-  and the error unit meet the clock.
-- The design is large: the last synthesis of the whole design gave 1.41
-  million cells and 350,000 registers, with the tracker's per-tag records still
-  in flops. The tracker now keeps the requester fields of its records in RAM,
-  and by unit synthesis a request path has about 81,000 flops, most of them the
-  atomic engine's per-entry state (25,000), the tracker's per-tag state
-- The tracker's proofs of one end per request are bounded at depth 12, one
-  cycle short of the first end of a read cut into pieces, leave out a
-  requester side going down, and do not bound how much work can be handed on
-  ahead of an expired request. The lock-stage proof is bounded at
-  depth 14.
-- Fourteen bins of four cover points of the test plan are never hit, because
-  no test sends what they need. These are malformed TLPs, controller errors,
-  unknown requester IDs and requests toward a down peer on side B, completion
-  errors and timeouts on side A, a dropped completion, Swap or unsupported
-  non-posted request, a rejected Swap, a bad completion for the read of an
-  emulated atomic, and a write to an inbound scratchpad.
-  They are listed with their bins in `dv/known_failures.txt`, so
-  `make coverage` reports them without failing.
+  request path by 222 ps (the atomic engine's ALU register and the splitter's
+  size of the next piece), the egress by 131 ps, only on paths from unit
+  inputs, and the synchronization memory by 59 ps in its ALU add. Three
+  attempts were made on the ordering queue and the egress, and two on the
+  other units. Every unit meets setup after layout (`make pnr`), but the whole
+  design has not been laid out.
+- The layouts of the ordering queue, the request path and the
+  synchronization memory miss hold, on paths from unit inputs. Their clock
+  trees are up to 500 ps deep because of the RAM macros, and the virtual clock
+  of the ports follows the earliest register, so an input that is captured
+  late in the tree needs more delay than hold repair inserts.@@PNR_STALE@@
+- The synthesized netlist of the top level has not been simulated, neither
+  with a top-level test nor from X on the simulator of `tools/`, which a
+  release needs.
+- The design is large: 1,301,374 cells and 327,929 registers in synthesis.
+  The request paths keep 161,895 of the registers, most of them the atomic
+  engine's per-entry state, the tracker's per-tag state and the parked
+  requests of the side queue with their operands. The tracker keeps the
+  requester fields of its records in RAM.
+- `test_random_long` fails: a write toward host A that was open when link A
+  dropped ends without nullify later than the interface specification allows.
+  Its cause has not been analysed (`dv/known_failures.txt`).
+- The tracker's proofs are bounded at depth 11 and 12, two and one cycles
+  short of the first end of a read cut into pieces, and leave out a requester
+  side going down. At depth 12 the safety proof ran past the 900 s limit of
+  `make formal` in CI, so CI proves it at depth 11.
+  The lock-stage proof is bounded at depth 14.
+- A timeout abort waits for its log only once 65,535 timeout logs of one
+  source are pending (stated in the interface specification).
+- Local BAR0 and BAR4 requests of a host whose link dropped are not marked as
+  orphans, so a completion made after the side left its down state can reach
+  the new link. The orphan rule is stated for requests through a window only.
 - A write to `ERR_STATUS`, `ERR_FIRST` or `ERR_COUNT` takes effect when it
   leaves the local posted FIFO, so an error of a TLP that arrived just behind
   the write can be logged first and then cleared by it (stated in the
   interface specification).
+- The synchronization memory now holds a full write behind any
+  read-modify-write in its data stage, a stricter form of rule P6 of the
+  protocol model, and the model was not run again after that change.
 - cocotbext-pcie's root complex cannot send an AtomicOp to the bridge, so the
   tests send AtomicOps as raw TLPs through the controller model.
 - Two mutant rows (m34, m56) are waived, the most allowed. Each drops the
