@@ -113,7 +113,18 @@ ended. Inside `make test` the targets run side by side too, the top-level
 modules are simulated four at a time, and the two parameter ends are built at
 the same time. The run therefore takes about as long as its longest step.
 
-@@CITIMES@@
+The steps of the last `.ci/run`, in a fresh clone with an empty HOME on an
+8-core machine, took the times below, and the whole run took 12 minutes 19
+seconds, set by `make coverage`.
+
+| Step | Time |
+|---|---|
+| `make lint` | 124 s |
+| `make test` | 513 s |
+| `make elab` | 8 s |
+| `make mutants` | 288 s |
+| `make formal` | 611 s |
+| `make coverage` | 725 s |
 
 The testbench is cocotb 2.1 with pyuvm and cocotb-coverage. Two cocotbext-pcie
 root complexes enumerate the bridge and hold host memory, and a Python
@@ -137,7 +148,9 @@ refused.
 | link-down containment, full tag table | within 400 cycles | 96 cycles at 32 tags, 208 at 256, 336 at 512 (64 queued reads and a posted backlog); 181 cycles with every tag, lock entry and side-queue slot in use | `make test` (`test_link_down_full_tags` at the default and both ends, `test_atomic_containment_full_tables`) |
 | 64-byte reads through a window, 10,000 cycles | not specified | 0.666 completions per cycle, the TX line rate of 64-byte completions | `make -C dv targets` |
 | one-dword register reads back to back, 10,000 cycles | not specified | 0.857 completions per cycle | `make -C dv targets` |
-@@COVERAGE@@
+| line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 98.3% (4,908 of 4,995 lines) | `make coverage` |
+| branch coverage of the same files | at least 90% | 98.4% (3,770 of 3,831 branches) | `make coverage` |
+| cover points named in the test plan | every bin with a goal hit | 23 points, every bin with a goal hit | `make coverage` |
 
 ### Synthesis
 
@@ -174,12 +187,24 @@ synthesis does not see.
 (`syn/README.rst`), with the port delays of `syn/constraints.sdc` on every
 port, and proves each routed netlist equal to its RTL. Every unit is laid out
 at the default build, except the request path, which is laid out with 32 tags
-and 8 lock entries. No unit has a router DRC or antenna violation, an open
-net, or a slew or capacitance violation. After the layout's repair every unit
-meets 533 MHz for setup at the WC and BC corners, but three miss hold, on
-paths from unit inputs into deep clock trees (see Known issues).
+and 8 lock entries. No unit of the table has a router DRC or antenna
+violation, an open net, or a slew or capacitance violation. After the
+layout's repair every unit of the table meets 533 MHz for setup at the WC and
+BC corners, but three miss hold, on paths from unit inputs into deep clock
+trees (see Known issues).
 
-@@PNR_TABLE@@
+| Unit | Worst setup slack | Worst hold slack | Routed netlist equal to RTL |
+|---|---|---|---|
+| ingress parser | +717 ps | +12 ps | proved |
+| translation | +295 ps | +10 ps | proved |
+| ordering queue (before its last retiming) | +24 ps | -88 ps | proved |
+| egress | +34 ps | +13 ps | proved |
+| request path, 32 tags, 8 lock entries (before its last changes) | +48 ps | -167 ps | not finished |
+| local completer | +307 ps | +9 ps | proved |
+| synchronization memory | +51 ps | -65 ps | proved |
+| error unit | +750 ps | +13 ps | proved |
+| doorbell unit | +367 ps | +15 ps | proved |
+| register file | +307 ps | +12 ps | proved |
 
 ### Verification
 
@@ -202,7 +227,13 @@ far egress held, and timeout aborts waited for their logs), which are fixed.
 The protocol model passed all 23 of its runs before the lock and atomic RTL
 was written (`make model`, about five minutes) and was not run again.
 
-@@TESTS@@
+`make test` passed all 645 of its test cases in the last `.ci/run`, and
+`test_random_long`, listed in `dv/known_failures.txt`, failed as listed.
+`make lint` and `make elab` are clean. Outside CI, the top-level tests passed
+on Verilator with every module at start seed 2 and again at start seed 3,
+and on the simulator of `tools/` from each module's own start seed, before
+the last tests were added. Every unit testbench passed on Verilator at start
+seeds 1, 2 and 3.
 
 ## Known issues
 
@@ -215,13 +246,17 @@ Each line gives the issue and its reason.
   size of the next piece), the egress by 131 ps, only on paths from unit
   inputs, and the synchronization memory by 59 ps in its ALU add. Three
   attempts were made on the ordering queue and the egress, and two on the
-  other units. Every unit meets setup after layout (`make pnr`), but the whole
-  design has not been laid out.
+  other units. Every unit laid out meets setup after the layout's repair
+  (`make pnr`), but the whole design has not been laid out.
 - The layouts of the ordering queue, the request path and the
   synchronization memory miss hold, on paths from unit inputs. Their clock
   trees are up to 500 ps deep because of the RAM macros, and the virtual clock
   of the ports follows the earliest register, so an input that is captured
-  late in the tree needs more delay than hold repair inserts.@@PNR_STALE@@
+  late in the tree needs more delay than hold repair inserts.
+- The layouts of the ordering queue and the request path in the results table
+  come from the RTL before their last retiming and fixes. At the current RTL
+  the request path's layout stops in global routing with congestion at 55%
+  utilization, and its equivalence proof of the earlier run was not finished.
 - The synthesized netlist of the top level has not been simulated, neither
   with a top-level test nor from X on the simulator of `tools/`, which a
   release needs.
