@@ -48,6 +48,17 @@ class ErrorBase(NtbTest):
         self.completer.detach()
         self.catcher.detach()
 
+    async def requester_id_rows(self, address, stranger):
+        """Requester-ID check of this side: a stranger's read and write are refused, ours is served."""
+        await self.reg_write(self.side, REG_RID_BASE, 1 << 31 | HOST_ID)
+        await self.reg_write(self.side, REG_CTRL, 1)
+        read = mem_read(address, 4, HOST_ID, 0)
+        await self.one("unknown requester ID", read.copy(req_id=stranger), 2, False, Err.UNKNOWN_RID, CPL_UR)
+        await self.one("unknown requester ID, write", mem_write(address, bytes(4), HOST_ID, 0).copy(req_id=stranger),
+                       2, False, Err.UNKNOWN_RID, DROPPED)
+        await self.one("known requester ID", read, 2, False, None, CPL_SC)
+        await self.reg_write(self.side, REG_CTRL, 0)
+
     async def one(self, name, tlp, bar, err, typ, outcome):
         before = await self.counts()
         tag = self.tag()
@@ -147,16 +158,7 @@ class ErrorTable(ErrorBase):
                     byte_count=4, data=bytes(4))
         await self.one("unexpected completion", stray, None, False, Err.UNEXP_CPL, DROPPED)
 
-        # requester ID check
-        await self.reg_write("a", REG_RID_BASE, 1 << 31 | HOST_ID)
-        await self.reg_write("a", REG_CTRL, 1)
-        stranger = 0x0123
-        await self.one("unknown requester ID", read(bar2 + 0x600).copy(req_id=stranger), 2, False,
-                       Err.UNKNOWN_RID, CPL_UR)
-        await self.one("unknown requester ID, write", write(bar2 + 0x600, bytes(4)).copy(req_id=stranger), 2,
-                       False, Err.UNKNOWN_RID, DROPPED)
-        await self.one("known requester ID", read(bar2 + 0x600), 2, False, None, CPL_SC)
-        await self.reg_write("a", REG_CTRL, 0)
+        await self.requester_id_rows(bar2 + 0x600, 0x0123)
 
         # far side unable to take requests
         function = self.env.hosts["b"].function
@@ -389,16 +391,7 @@ class ErrorTableSideB(ErrorBase):
         for name, tlp, bar, err, typ, outcome in cases:
             await self.one(name, tlp, bar, err, typ, outcome)
 
-        # requester ID check of side B
-        await self.reg_write("b", REG_RID_BASE, 1 << 31 | HOST_ID)
-        await self.reg_write("b", REG_CTRL, 1)
-        stranger = 0x0456
-        await self.one("unknown requester ID", read(bar2 + 0x600).copy(req_id=stranger), 2, False,
-                       Err.UNKNOWN_RID, CPL_UR)
-        await self.one("unknown requester ID, write", write(bar2 + 0x600, bytes(4)).copy(req_id=stranger), 2,
-                       False, Err.UNKNOWN_RID, DROPPED)
-        await self.one("known requester ID", read(bar2 + 0x600), 2, False, None, CPL_SC)
-        await self.reg_write("b", REG_CTRL, 0)
+        await self.requester_id_rows(bar2 + 0x600, 0x0456)
 
         # side A unable to take requests
         ctl_a = self.env.ctl["a"]
