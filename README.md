@@ -197,7 +197,7 @@ trees (see Known issues).
 |---|---|---|---|
 | ingress parser | +717 ps | +12 ps | proved |
 | translation | +295 ps | +10 ps | proved |
-| ordering queue (before its last retiming) | +24 ps | -88 ps | proved |
+| ordering queue | +33 ps | -9 ps | proved |
 | egress | +34 ps | +13 ps | proved |
 | request path, 32 tags, 8 lock entries (before its last changes) | +48 ps | -167 ps | not finished |
 | local completer | +307 ps | +9 ps | proved |
@@ -248,15 +248,15 @@ Each line gives the issue and its reason.
   attempts were made on the ordering queue and the egress, and two on the
   other units. Every unit laid out meets setup after the layout's repair
   (`make pnr`), but the whole design has not been laid out.
-- The layouts of the ordering queue, the request path and the
-  synchronization memory miss hold, on paths from unit inputs. Their clock
+- The layouts of the ordering queue (-9 ps), the request path (-167 ps) and
+  the synchronization memory (-65 ps) miss hold, on paths from unit inputs. Their clock
   trees are up to 500 ps deep because of the RAM macros, and the virtual clock
   of the ports follows the earliest register, so an input that is captured
   late in the tree needs more delay than hold repair inserts.
-- The layouts of the ordering queue and the request path in the results table
-  come from the RTL before their last retiming and fixes. At the current RTL
-  the request path's layout stops in global routing with congestion at 55%
-  utilization, and its equivalence proof of the earlier run was not finished.
+- The layout of the request path in the results table comes from the RTL
+  before its last retiming and fixes. At the current RTL the request path's
+  layout stops in global routing with congestion at 55% utilization, and the
+  equivalence proof of the earlier run was not finished.
 - The synthesized netlist of the top level has not been simulated, neither
   with a top-level test nor from X on the simulator of `tools/`, which a
   release needs.
