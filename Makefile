@@ -153,13 +153,15 @@ PNR_UNITS ?= edy_regfile edy_err edy_doorbell edy_rx_parse edy_lcq edy_tx_arb ed
 # The request path is laid out at the small end of its tag and lock ranges
 PNR_PARAMS_edy_np_path := N_TAG=32 N_LOCK=8
 # Core utilization in percent. The register file, the parser and the egress
-# need their die for their ports, and macros need room for their halos.
+# need their die for their ports, and macros need room for their halos. The
+# request path needs room for its routes.
 PNR_UTILIZATION_DEFAULT := 55
 PNR_UTILIZATION_edy_regfile := 3
 PNR_UTILIZATION_edy_rx_parse := 35
 PNR_UTILIZATION_edy_tx_arb := 25
 PNR_UTILIZATION_edy_sync_mem := 35
 PNR_UTILIZATION_edy_ord_queue := 40
+PNR_UTILIZATION_edy_np_path := 40
 
 pnr: filelists
 	status=0

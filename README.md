@@ -187,7 +187,8 @@ synthesis does not see.
 (`syn/README.rst`), with the port delays of `syn/constraints.sdc` on every
 port, and proves each routed netlist equal to its RTL. Every unit is laid out
 at the default build, except the request path, which is laid out with 32 tags
-and 8 lock entries. No unit of the table has a router DRC or antenna
+and 8 lock entries at 40% utilization, because at 55% it stopped in global
+routing with congestion. No unit of the table has a router DRC or antenna
 violation, an open net, or a slew or capacitance violation. After the
 layout's repair every unit of the table meets 533 MHz for setup at the WC and
 BC corners, but three miss hold, on paths from unit inputs into deep clock
@@ -199,7 +200,7 @@ trees (see Known issues).
 | translation | +295 ps | +10 ps | proved |
 | ordering queue | +33 ps | -9 ps | proved |
 | egress | +34 ps | +13 ps | proved |
-| request path, 32 tags, 8 lock entries (before its last changes) | +48 ps | -167 ps | not finished |
+| request path, 32 tags, 8 lock entries | +35 ps | -63 ps | undecided in the 1,200 s budget |
 | local completer | +307 ps | +9 ps | proved |
 | synchronization memory | +51 ps | -65 ps | proved |
 | error unit | +750 ps | +13 ps | proved |
@@ -248,15 +249,13 @@ Each line gives the issue and its reason.
   attempts were made on the ordering queue and the egress, and two on the
   other units. Every unit laid out meets setup after the layout's repair
   (`make pnr`), but the whole design has not been laid out.
-- The layouts of the ordering queue (-9 ps), the request path (-167 ps) and
+- The layouts of the ordering queue (-9 ps), the request path (-63 ps) and
   the synchronization memory (-65 ps) miss hold, on paths from unit inputs. Their clock
   trees are up to 500 ps deep because of the RAM macros, and the virtual clock
   of the ports follows the earliest register, so an input that is captured
   late in the tree needs more delay than hold repair inserts.
-- The layout of the request path in the results table comes from the RTL
-  before its last retiming and fixes. At the current RTL the request path's
-  layout stops in global routing with congestion at 55% utilization, and the
-  equivalence proof of the earlier run was not finished.
+- The equivalence proof of the request path's routed netlist ran out of its
+  1,200 s budget undecided, so that layout is not proved equal to its RTL.
 - The synthesized netlist of the top level has not been simulated, neither
   with a top-level test nor from X on the simulator of `tools/`, which a
   release needs.
