@@ -871,6 +871,19 @@ read R1 of that line are parked behind it. Link A drops for a few cycles. Host
 A then sends a read R2 of another line with the tag of F2. R2 is answered at
 once, and F1, F2 and R1 are never answered, even after host B completes F1.
 
+The same rule holds for a host's non-posted requests to the bridge's own
+BARs (register reads of BAR0, reads and AtomicOps of BAR4). Those
+of the old link are still performed in their order, so an AtomicOp among them
+changes the synchronization memory as usual, but none of them is answered,
+even when its completion is made after the side has left its down state. The
+room that each of them took in the local completer is freed when its
+completion is discarded, so a returning host finds the full local completion
+space. For example, host B has 12 register reads, 8 memory reads of 512 bytes
+and 20 FetchAdds to one BAR4 word outstanding when link B drops for 16 cycles.
+Its first request after the side has left the down state is answered as usual,
+none of the 40 old ones is answered, and the word has grown by exactly the 20
+old increments.
+
 Registers
 =========
 
