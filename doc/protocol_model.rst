@@ -96,11 +96,15 @@ the RAM data, or the result that is being written back to the same word in
 that cycle, and computes the new value. A read-modify-write result is written
 back two cycles after its grant, and that cycle the RAM port belongs to the
 write-back, so nothing is granted. A stream of FetchAdds to one word
-therefore completes two in four cycles. Each host runs a fixed program. In
-the mixed program host A posts a partial write to word 0 and then FetchAdds
-and reads it, while host B FetchAdds word 0, writes it whole and FetchAdds
-word 1. In the FetchAdd program each host sends two FetchAdds to word 0 and a
-read. Ports raise valid in any cycle and hold it until granted.
+therefore completes two in four cycles. A full write waits while any
+read-modify-write is in the data stage, whatever its word, as the RTL does
+(rule P6). Each host runs a fixed program. In the mixed program host A posts
+a partial write to word 0 and then FetchAdds and reads it, while host B
+FetchAdds word 0, writes it whole and FetchAdds word 1. The cross-word program
+is the same with host A's partial write and FetchAdd on word 1, so host B's
+full write of word 0 meets read-modify-writes of the other word. In the
+FetchAdd program each host sends two FetchAdds to word 0 and a read. Ports
+raise valid in any cycle and hold it until granted.
 
 Accesses are checked against a serial memory updated in grant order. Every
 returned value must equal the serial value, the RAM must equal the serial
@@ -180,7 +184,7 @@ them.
      - plan
      - ``RESULT_BYPASS``
    * - P6
-     - A full write is not granted while a read-modify-write of the same word is in the data stage.
+     - A full write is not granted while a read-modify-write of any word is in the data stage.
      - new
      - ``FULL_WRITE_WAITS_RMW``
    * - P7
@@ -326,11 +330,11 @@ and ``MODEL_TIME_LIMIT`` the limit in seconds.
      - Result
    * - message model, atomics
      - 1,260,342
-     - 40 s
+     - 111 s
      - no violation
    * - message model, requester link
      - 173,590
-     - 4 s
+     - 6 s
      - no violation
    * - message model, local order
      - 2,463
@@ -338,31 +342,41 @@ and ``MODEL_TIME_LIMIT`` the limit in seconds.
      - no violation
    * - message model, local and link
      - 1,902,192
-     - 48 s
+     - 112 s
      - no violation
    * - message model, progress
      - 789,576
-     - 23 s
+     - 70 s
      - no violation
    * - pipeline model, lock stage
      - 714,202
-     - 22 s
+     - 79 s
      - no violation
    * - pipeline model, mixed accesses
      - 821
-     - 0 s
+     - 1 s
      - no violation
    * - pipeline model, FetchAdd streams
      - 282
      - 0 s
      - no violation
+   * - pipeline model, cross-word accesses
+     - 621
+     - 1 s
+     - no violation
    * - 15 runs with one rule removed
      - 40 to 725,902
-     - 0 to 21 s
+     - 0 to 73 s
      - counterexample each
 
-Times are with four threads on a shared machine. The whole script took under
-five minutes, and compiling the 23 verifiers took longer than running them.
+These are the results of ``make model`` with ``MODEL_THREADS=1`` and ``MODEL_JOBS=1`` on a
+shared 8-core machine under a load of about 20, after P6 became the stricter rule above. The
+whole script took 17 minutes 43 seconds, of which 9 minutes went to running the 24 verifiers and
+the rest to generating and compiling them. No run came near the five-minute limit. The stricter
+P6 left the state count of the mixed program unchanged, because in that program a full write only
+ever waits behind an access to its own word. The cross-word program was added for that reason,
+and it holds with the stricter rule. The run without P6 still fails in the mixed program, as
+before, so no new counterexample came out of this run.
 
 What the models leave out
 =========================

@@ -16,6 +16,9 @@ const
 
   -- mixed writes and atomics, else FetchAdd streams only
   SYNC_MIXED: true;
+  -- mixed program with host A on word 1, so host B's full write of word 0 meets
+  -- read-modify-writes of the other word
+  SYNC_CROSS_WORD: false;
 
   REQS: 5;
   LINES: 3;
@@ -425,9 +428,9 @@ begin
   if NP_AFTER_LOCAL_WRITES & !is_posted(ops[h][k].kind) & !earlier_local_writes_granted(h, k) then
     return false;
   end;
+  -- any read-modify-write in the data stage holds a full write back, whatever its word
   if FULL_WRITE_WAITS_RMW & ops[h][k].kind = FULLW & d_reg.valid then
-    if ops[d_reg.host][d_reg.idx].word = ops[h][k].word &
-       ops[d_reg.host][d_reg.idx].kind != READ then
+    if ops[d_reg.host][d_reg.idx].kind != READ then
       return false;
     end;
   end;
@@ -631,6 +634,10 @@ begin
     ops[1][1].kind := FULLW;
     ops[1][2].kind := FETCHADD;
     ops[1][2].word := 1;
+    if SYNC_CROSS_WORD then
+      ops[0][0].word := 1;
+      ops[0][1].word := 1;
+    end;
   else
     ops[0][2].kind := READ;
     ops[1][2].kind := READ;

@@ -117,6 +117,7 @@ sync=(LOCK_PART=false SYNC_PART=true)
 add pipe_lock ntb_pipe pass
 add pipe_sync_mixed ntb_pipe pass "${sync[@]}"
 add pipe_sync_fetchadd ntb_pipe pass "${sync[@]}" SYNC_MIXED=false
+add pipe_sync_cross_word ntb_pipe pass "${sync[@]}" SYNC_CROSS_WORD=true
 
 # each rule removed in turn must give a counterexample
 lost_update="line holds each applied atomic once|ahead of an earlier posted write|same old value"
