@@ -15,6 +15,7 @@ module edy_xlate_range_chk
 );
 
   localparam int unsigned SEG_LOG2 = BAR2_LOG2 - 1 - $clog2(N_LUT);
+  localparam int unsigned PAGE_W = BAR2_LOG2 - WIN_ADDR_LSB;
 
   // State as each lane compared with it, two cycles before the output
   win_state_t [N_SLOT-1:0][N_WIN-1:0] win_prev;
@@ -34,6 +35,32 @@ module edy_xlate_range_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) settled <= '0;
     else if (settled != 3'd7) settled <= settled + 3'd1;
+  end
+
+  // A window that the lanes may hit keeps its size mask equal to its size, in every copy
+  // that a lane compares with. Induction needs this, because the mask decides the hit and
+  // the size decides the translation.
+  for (genvar lane = 0; lane < N_SLOT; lane++) begin : g_size
+    for (genvar w = 0; w < N_WIN; w++) begin : g_win
+      win_state_t state;
+      logic       mask_match;
+
+      assign state = state_lane_win_s1[lane][w];
+
+      always_comb begin
+        mask_match = 1'b1;
+        for (int unsigned i = 0; i < PAGE_W; i++) begin
+          if (state.size_mask[i] != ((i + WIN_ADDR_LSB) >= 32'(state.size_log2))) mask_match = 1'b0;
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          assert (!state.size_ok || (mask_match && 32'(state.size_log2) >= WIN_SIZE_LOG2_MIN &&
+                                     32'(state.size_log2) < BAR2_LOG2));
+        end
+      end
+    end
   end
 
   for (genvar lane = 0; lane < N_SLOT; lane++) begin : g_lane
@@ -64,6 +91,18 @@ module edy_xlate_range_chk
       if (rst_n && settled >= 3'd3) begin
         assert (!(out.hdr_valid && out.dest == DEST_CROSS) ||
                 ((first >= range_low) && (last < range_high)));
+      end
+    end
+
+    // Crossing TLPs through a window and through a segment, the longest ending at the top
+    always_ff @(posedge clk) begin
+      if (rst_n && settled >= 3'd3) begin
+        cover (out.hdr_valid && out.dest == DEST_CROSS && !out.lut_hit);
+        cover (out.hdr_valid && out.dest == DEST_CROSS && out.lut_hit);
+        cover (out.hdr_valid && out.dest == DEST_CROSS && !out.lut_hit && 32'(win.size_log2) > WIN_SIZE_LOG2_MIN &&
+               last == range_high - 65'd4 && out.info.extent_dw > 11'd1);
+        cover (out.hdr_valid && out.dest == DEST_CROSS && out.lut_hit &&
+               last == range_high - 65'd4 && out.info.extent_dw > 11'd1);
       end
     end
   end

@@ -1,7 +1,7 @@
-# Bounded, depth 10: translated range at 2 windows and 16 lookup segments
+# Unbounded, k-induction of depth 7: translated range at 2 windows and 16 lookup segments
 [options]
-mode bmc
-depth 10
+mode prove
+depth 7
 
 [engines]
 smtbmc bitwuzla
