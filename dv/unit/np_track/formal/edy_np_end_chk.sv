@@ -28,7 +28,8 @@ module edy_np_end_chk
     input logic                  trk_tx_np_valid,
     input logic                  tx_trk_np_ready,
     input err_evt_t [N_SLOT-1:0] trk_err_evt,
-    input logic                  age_tick_q
+    input logic                  age_tick_q,
+    input logic                  err_trk_req_down
 );
 
   logic            lck_take;
@@ -41,17 +42,22 @@ module edy_np_end_chk
   assign lck_id   = lck_trk_np.req.hdr.tag[ID_W-1:0];
   assign atm_id   = atm_trk_rd.lck.req.hdr.tag[ID_W-1:0];
 
-  // What the rewriter makes of a command: data, the end of the request, or nothing
+  // What the rewriter makes of a command: data, the end of the request, or nothing. The data
+  // of an engine read goes to the engine, everything else toward the requester.
   logic            cmd_take;
   logic [ID_W-1:0] cmd_id;
   logic            cmd_data;
   logic            cmd_end;
   logic            cmd_drop;
+  logic            cmd_engine;
+  logic            cmd_full;
 
   assign cmd_take = trk_rw_cmd_valid && rw_trk_cmd_ready;
   assign cmd_id = trk_rw_cmd.rec.tag[ID_W-1:0];
   assign cmd_data = cmd_take && trk_rw_cmd.action == ACT_FORWARD;
   assign cmd_drop = cmd_take && trk_rw_cmd.action == ACT_DROP;
+  assign cmd_engine = cmd_data && trk_rw_cmd.rec.engine;
+  assign cmd_full = cmd_data && !trk_rw_cmd.rec.engine && !trk_rw_cmd.abort_tail;
   assign cmd_end = cmd_take && (trk_rw_cmd.action == ACT_END ||
                    (trk_rw_cmd.action == ACT_FORWARD &&
                     (trk_rw_cmd.rec.engine || trk_rw_cmd.abort_tail ||
@@ -86,9 +92,14 @@ module edy_np_end_chk
                   (trk_tx_np_valid && tx_trk_np_ready) || timeout_log;
   assign stall = rw_trk_cmd_ready && rw_trk_abort_ready && !handed;
 
-  // Per request: accepted, ended, its age in ticks and the run of stalls since it expired
+  // Per request: accepted, ended, orphaned, its age in ticks and the run of stalls since it
+  // expired. A request is an orphan when it comes flagged as one, or when the requester side
+  // is down while it is accepted or open. An orphan owes its requester nothing, and only the
+  // data of an engine read may still leave for it.
   logic [N_ARRIVAL-1:0]            open_q;
   logic [N_ARRIVAL-1:0]            ended_q;
+  logic [N_ARRIVAL-1:0]            orphan_q;
+  logic [N_ARRIVAL-1:0]            cut_off_q;
   logic [N_ARRIVAL-1:0][AGE_W-1:0] age_q;
   logic [N_ARRIVAL-1:0][      3:0] run_q;
 
@@ -98,14 +109,16 @@ module edy_np_end_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_q  <= '0;
-      ended_q <= '0;
-      age_q   <= '0;
-      run_q   <= '0;
+      open_q    <= '0;
+      ended_q   <= '0;
+      orphan_q  <= '0;
+      cut_off_q <= '0;
+      age_q     <= '0;
+      run_q     <= '0;
     end else begin
       for (int r = 0; r < N_ARRIVAL; r++) begin
         age_q[r] <= aged(age_q[r], age_tick_q);
-        if (open_q[r] && age_q[r] == AGE_EXPIRED && stall && run_q[r] != '1) begin
+        if (open_q[r] && !orphan_q[r] && age_q[r] == AGE_EXPIRED && stall && run_q[r] != '1) begin
           run_q[r] <= run_q[r] + 1'b1;
         end else if (handed) begin
           run_q[r] <= '0;
@@ -114,71 +127,101 @@ module edy_np_end_chk
           open_q[r]  <= 1'b0;
           ended_q[r] <= 1'b1;
         end
+        if (err_trk_req_down && open_q[r] && !end_now[r]) begin
+          orphan_q[r] <= 1'b1;
+          if (!orphan_q[r]) cut_off_q[r] <= 1'b1;
+        end
       end
       if (lck_take) begin
-        open_q[lck_id] <= 1'b1;
-        age_q[lck_id]  <= aged(lck_trk_np.req.age, age_tick_q);
+        open_q[lck_id]   <= 1'b1;
+        orphan_q[lck_id] <= lck_trk_np.orphan || err_trk_req_down;
+        age_q[lck_id]    <= aged(lck_trk_np.req.age, age_tick_q);
       end
       if (atm_take) begin
-        open_q[atm_id] <= 1'b1;
-        age_q[atm_id]  <= aged(atm_trk_rd.lck.req.age, age_tick_q);
+        open_q[atm_id]   <= 1'b1;
+        orphan_q[atm_id] <= atm_trk_rd.orphan || err_trk_req_down;
+        age_q[atm_id]    <= aged(atm_trk_rd.lck.req.age, age_tick_q);
       end
     end
   end
 
   // Checks
-  logic bad_data;
-  logic bad_end;
-  logic bad_abort;
-  logic bad_drop;
-  logic two_ends;
-  logic overdue;
+  logic                 bad_data;
+  logic                 bad_end;
+  logic                 bad_abort;
+  logic                 bad_drop;
+  logic                 two_ends;
+  logic                 overdue;
+
+  logic [N_ARRIVAL-1:0] owed;
+  logic                 bad_orphan;
 
   always_comb begin
-    bad_data  = cmd_data && !open_q[cmd_id];
-    bad_end   = cmd_end && !open_q[cmd_id];
-    bad_drop  = cmd_drop && !ended_q[cmd_id];
-    bad_abort = 1'b0;
+    owed       = open_q & ~orphan_q & {N_ARRIVAL{!err_trk_req_down}};
+    bad_data   = cmd_data && !open_q[cmd_id];
+    bad_end    = cmd_end && !open_q[cmd_id];
+    bad_drop   = cmd_drop && !ended_q[cmd_id] && !orphan_q[cmd_id] && !err_trk_req_down;
+    bad_orphan = cmd_take && !cmd_drop && !cmd_engine && !owed[cmd_id];
+    bad_abort  = 1'b0;
     for (int k = 0; k < 2; k++) begin
-      if (abort_take[k] && !open_q[abort_id[k]]) bad_abort = 1'b1;
+      if (abort_take[k] && !owed[abort_id[k]]) bad_abort = 1'b1;
     end
     two_ends = (cmd_end && abort_take[0] && abort_id[0] == cmd_id) ||
                (cmd_end && abort_take[1] && abort_id[1] == cmd_id) ||
                (abort_take == 2'b11 && abort_id[0] == abort_id[1]);
     overdue = 1'b0;
     for (int r = 0; r < N_ARRIVAL; r++) begin
-      if (open_q[r] && run_q[r] > 4'(STALL_MAX)) overdue = 1'b1;
+      if (owed[r] && run_q[r] > 4'(STALL_MAX)) overdue = 1'b1;
     end
   end
 
-  // Covers: a request that has had data before its end, and an end after stalls
+  // Covers: a request that has had data before its end, a read whose pieces all came back
+  // whole, an end after stalls, and the pieces of a request cut off by the requester going down
   logic [N_ARRIVAL-1:0] sent_q;
+  logic [N_ARRIVAL-1:0] full_q;
   logic                 stalled_end;
   logic                 split_end;
+  logic                 split_full_end;
+  logic                 cut_off_drop;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) sent_q <= '0;
-    else if (cmd_data) sent_q[cmd_id] <= 1'b1;
+    if (!rst_n) begin
+      sent_q <= '0;
+      full_q <= '0;
+    end else if (cmd_data) begin
+      sent_q[cmd_id] <= 1'b1;
+      if (cmd_full) full_q[cmd_id] <= 1'b1;
+    end
   end
 
   always_comb begin
-    stalled_end = 1'b0;
-    split_end   = cmd_end && sent_q[cmd_id];
+    stalled_end    = 1'b0;
+    split_end      = cmd_end && sent_q[cmd_id];
+    split_full_end = cmd_end && cmd_full && full_q[cmd_id];
+    cut_off_drop   = cmd_drop && cut_off_q[cmd_id] && !ended_q[cmd_id];
     for (int r = 0; r < N_ARRIVAL; r++) begin
       if (end_now[r] && run_q[r] != '0) stalled_end = 1'b1;
     end
   end
 
+  // The reach run has no engine reads and goes deep enough for the end of a read in pieces
   always_comb begin
     if (rst_n) begin
       cover (cmd_end && trk_rw_cmd.action == ACT_FORWARD && !trk_rw_cmd.rec.engine);
-      cover (cmd_end && trk_rw_cmd.action == ACT_FORWARD && trk_rw_cmd.rec.engine);
       cover (cmd_end && trk_rw_cmd.action == ACT_END);
       cover (abort_take != '0);
-      cover (abort_take == 2'b11);
       cover (cmd_drop);
-      cover (split_end);
       cover (stalled_end);
+      cover (cut_off_drop);
+`ifdef NP_END_REACH
+      cover (split_end);
+      cover (split_full_end);
+      cover (cut_off_drop && full_q[cmd_id]);
+`else
+      cover (cmd_end && trk_rw_cmd.action == ACT_FORWARD && trk_rw_cmd.rec.engine);
+      cover (abort_take == 2'b11);
+      cover (cmd_engine && orphan_q[cmd_id]);
+`endif
     end
   end
 
@@ -192,6 +235,7 @@ module edy_np_end_chk
       assert (!bad_end);
       assert (!bad_abort);
       assert (!bad_drop);
+      assert (!bad_orphan);
       assert (!two_ends);
 `endif
     end
@@ -217,5 +261,6 @@ bind edy_np_track edy_np_end_chk u_end_chk (
     .trk_tx_np_valid   (trk_tx_np_valid),
     .tx_trk_np_ready   (tx_trk_np_ready),
     .trk_err_evt       (trk_err_evt),
-    .age_tick_q        (trk_oq_age_tick)
+    .age_tick_q        (trk_oq_age_tick),
+    .err_trk_req_down  (err_trk_req_down)
 );

@@ -3,7 +3,17 @@ module edy_np_track_formal
   import edy_pkg::*;
   import edy_np_pkg::*;
 #(
-    parameter int unsigned TICK_SPACING = 4
+    parameter int unsigned       TICK_SPACING = 4,
+    parameter int unsigned       LCK_MAX      = 15,
+    parameter int unsigned       ATM_MAX      = 15,
+    parameter logic        [2:0] READ_REQ_MAX = 3'd5,
+    parameter int unsigned       READ_DW_MAX  = 1024,
+    parameter int unsigned       CPL_TAG_W    = TAG_W,
+    parameter int unsigned       CPL_LEN_W    = 10,
+    parameter int unsigned       CPL_COUNT_W  = 12,
+    parameter bit                CPL_LANE_1   = 1'b1,
+    parameter bit                FAR_DOWN     = 1'b1,
+    parameter bit                REQ_DOWN     = 1'b1
 ) (
     input logic clk,
 
@@ -19,6 +29,7 @@ module edy_np_track_formal
     input logic [      1:0] lck_lock_pick,
     input logic [      2:0] lck_tc,
     input logic             lck_win,
+    input logic             lck_orphan,
 
     // Reads of the atomic engine
     input logic             atm_valid,
@@ -26,6 +37,10 @@ module edy_np_track_formal
     input logic [     11:4] atm_addr,
     input logic [AGE_W-1:0] atm_age,
     input logic [      1:0] atm_lock_pick,
+    input logic             atm_orphan,
+
+    // Requester side
+    input logic req_down,
 
     // Far side
     input logic                  tx_ready,
@@ -71,7 +86,7 @@ module edy_np_track_formal
 
   always_comb begin
     if (rst_n) assume (rcb_128 == rcb_128_q && max_read_req == max_read_req_q);
-    assume (max_read_req <= 3'd5);
+    assume (max_read_req <= READ_REQ_MAX);
   end
 
   cfg_side_t cfg;
@@ -110,8 +125,22 @@ module edy_np_track_formal
   end
 
   always_comb begin
-    if (lck_count == 4'd15) assume (!lck_valid);
-    if (atm_count == 4'd15) assume (!atm_valid);
+    if (lck_count == 4'(LCK_MAX)) assume (!lck_valid);
+    if (atm_count == 4'(ATM_MAX)) assume (!atm_valid);
+  end
+
+  // Only a request that entered the crossing queue before the requester side went down
+  // comes as an orphan
+  logic down_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) down_seen_q <= 1'b0;
+    else if (req_down) down_seen_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!rst_n || !REQ_DOWN) assume (!req_down);
+    if (!down_seen_q && !req_down) assume (!lck_orphan && !atm_orphan);
   end
 
   // Lock entries: 0 to 3 for native atomics, 4 to 7 for the engine
@@ -137,6 +166,7 @@ module edy_np_track_formal
     lck_req.req.age          = lck_age;
     lck_req.locked           = lck_atomic && lck_locked;
     lck_req.lock_idx         = LOCK_IDX_W'(lck_lock_pick);
+    lck_req.orphan           = lck_orphan;
     case (lck_kind_pick)
       2'd0: begin
         lck_req.req.kind    = KIND_MRD;
@@ -168,6 +198,7 @@ module edy_np_track_formal
     assume (lck_age <= AGE_EXPIRED);
     if (!lck_atomic) begin
       assume (12'(lck_addr) + 12'(dwords) <= 12'd1024);
+      assume (dwords <= 11'(READ_DW_MAX));
       if (dwords == 11'd1) begin
         assume (lck_last_be == 4'h0);
       end else begin
@@ -192,6 +223,7 @@ module edy_np_track_formal
     atm_dwords = (atm_size_pick == 2'd2) ? 3'd4 : (atm_size_pick == 2'd1) ? 3'd2 : 3'd1;
     atm_rd = '0;
     atm_rd.engine = 1'b1;
+    atm_rd.orphan = atm_orphan;
     atm_rd.lck.locked = 1'b1;
     atm_rd.lck.lock_idx = LOCK_IDX_W'({1'b1, atm_lock_pick});
     atm_rd.lck.req.kind = KIND_MRD;
@@ -221,6 +253,7 @@ module edy_np_track_formal
 
   always_comb begin
     if (far_down_q && !flush_done) assume (far_down);
+    if (!FAR_DOWN) assume (!far_down);
   end
 
   // Completions: lane 0 may run over several beats, lane 1 starts in segment 1 and either
@@ -230,28 +263,32 @@ module edy_np_track_formal
 
   always_comb begin
     for (int s = 0; s < N_SLOT; s++) begin
-      slot[s]                = '0;
-      slot[s].hdr_valid      = cpl_valid[s];
-      slot[s].dest           = DEST_CPL;
-      slot[s].info.hdr       = cpl_hdr[s];
-      slot[s].info.kind      = cpl_data[s] ? KIND_CPLD : KIND_CPL;
-      slot[s].info.hdr.fmt   = cpl_data[s] ? FMT_3DW_DATA : FMT_3DW_NODATA;
-      slot[s].info.hdr.typ   = TYPE_CPL;
-      slot[s].info.extent_dw = cpl_data[s] ? length_dw(cpl_hdr[s].length) : 11'd0;
-      slot[s].row_valid      = {1'b0, cpl_row[s]};
-      slot[s].eop            = cpl_eop[s];
-      slot[s].eop_bad        = cpl_eop_bad[s];
+      slot[s]                     = '0;
+      slot[s].hdr_valid           = cpl_valid[s];
+      slot[s].dest                = DEST_CPL;
+      slot[s].info.hdr            = cpl_hdr[s];
+      slot[s].info.hdr.tag        = TAG_W'(cpl_hdr[s].tag[CPL_TAG_W-1:0]);
+      slot[s].info.hdr.length     = 10'(cpl_hdr[s].length[CPL_LEN_W-1:0]);
+      slot[s].info.hdr.byte_count = 12'(cpl_hdr[s].byte_count[CPL_COUNT_W-1:0]);
+      slot[s].info.kind           = cpl_data[s] ? KIND_CPLD : KIND_CPL;
+      slot[s].info.hdr.fmt        = cpl_data[s] ? FMT_3DW_DATA : FMT_3DW_NODATA;
+      slot[s].info.hdr.typ        = TYPE_CPL;
+      slot[s].info.extent_dw      = cpl_data[s] ? length_dw(slot[s].info.hdr.length) : 11'd0;
+      slot[s].row_valid           = {1'b0, cpl_row[s]};
+      slot[s].eop                 = cpl_eop[s];
+      slot[s].eop_bad             = cpl_eop_bad[s];
     end
   end
 
   always_comb begin
     if (far_down) assume (cpl_valid == '0 && cpl_eop == '0 && cpl_row == '0);
+    if (!CPL_LANE_1) assume (!cpl_valid[1]);
     if (!cpl_eop[0]) assume (!cpl_eop_bad[0]);
     if (!cpl_eop[1]) assume (!cpl_eop_bad[1]);
     if (!cpl_valid[1]) assume (!cpl_eop[1] && !cpl_row[1]);
     if (cpl_valid[1]) begin
       if (cpl_valid[0] || open_q) assume (cpl_eop[0]);
-      if (cpl_eop[1]) assume (!cpl_data[1] || length_dw(cpl_hdr[1].length) <= 11'(FRAG_DW));
+      if (cpl_eop[1]) assume (!cpl_data[1] || length_dw(slot[1].info.hdr.length) <= 11'(FRAG_DW));
     end
     if (open_q) begin
       assume (!cpl_valid[0]);
@@ -260,7 +297,7 @@ module edy_np_track_formal
     end
     for (int s = 0; s < N_SLOT; s++) begin
       if (!cpl_data[s]) assume (!cpl_row[s] && (!cpl_valid[s] || cpl_eop[s]));
-      assume (cpl_hdr[s].tag < TAG_W'(N_TAG + 2));
+      assume (slot[s].info.hdr.tag < TAG_W'(N_TAG + 2));
       assume (cpl_hdr[s].req_id == BRIDGE_BDF || cpl_hdr[s].req_id == REQUESTER_ID);
     end
   end
@@ -382,7 +419,7 @@ module edy_np_track_formal
       .regs_trk_timeout_us(16'd1),
       .oq_trk_inflight_inc('0),
       .oq_trk_inflight_win('0),
-      .err_trk_req_down   (1'b0),
+      .err_trk_req_down   (req_down),
       .err_trk_cpl_down   (far_down),
       .trk_oq_age_tick    (age_tick),
       .trk_err_evt        (err_evt),

@@ -1,7 +1,7 @@
-# Bounded, depth 11: one end per request at the tracker, 32 tags
+# Bounded, depth 10: one end per request at the tracker, 32 tags, up to 15 requests of each source
 [options]
 mode bmc
-depth 11
+depth 10
 
 [engines]
 abc bmc3

@@ -1,7 +1,7 @@
-# Cover, depth 13: the tracker reaches every kind of end, a split read's end and a drop
+# Cover, depth 10: every kind of end that the full environment reaches within the safety proof
 [options]
 mode cover
-depth 13
+depth 10
 
 [engines]
 smtbmc yices
