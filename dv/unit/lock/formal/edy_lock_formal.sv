@@ -1,7 +1,9 @@
 // Lock stage at 8 entries on three lines, with a release environment
 module edy_lock_formal
   import edy_pkg::*;
-(
+#(
+    parameter int unsigned ARRIVALS = 15
+) (
     input logic clk,
 
     input logic             in_valid,
@@ -76,7 +78,7 @@ module edy_lock_formal
     if (arrivals == 4'(N_ARRIVAL - 1)) assume (!in_valid);
     assume (in_line_pick != 2'd3);
     assume (in_enq != 2'b10);
-    assume (entered + 5'(in_enq[0]) + 5'(in_enq[1]) < 5'(N_ARRIVAL));
+    assume (entered + 5'(in_enq[0]) + 5'(in_enq[1]) <= 5'(ARRIVALS));
     if (in_valid) assume (5'(arrivals) < entered);
   end
 

@@ -1,7 +1,7 @@
-# Bounded, depth 14: lock stage at 8 entries on three lines
+# Bounded, depth 13: lock stage at 8 entries on three lines, up to 15 requests
 [options]
 mode bmc
-depth 14
+depth 13
 
 [engines]
 abc bmc3

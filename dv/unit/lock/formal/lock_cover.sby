@@ -1,4 +1,4 @@
-# Cover, depth 16: the lock stage reaches its side-queue exits and drains
+# Cover, depth 16: with 3 requests the lock stage reaches its side-queue exits and drains
 [options]
 mode cover
 depth 16
@@ -7,7 +7,7 @@ depth 16
 smtbmc yices
 
 [script]
-read_slang edy_pkg.sv edy_lock_buf.sv edy_lock_in.sv edy_lock_park.sv edy_lock.sv edy_lock_order_chk.sv edy_lock_formal.sv --top edy_lock_formal
+read_slang edy_pkg.sv edy_lock_buf.sv edy_lock_in.sv edy_lock_park.sv edy_lock.sv edy_lock_order_chk.sv edy_lock_formal.sv --top edy_lock_formal -G ARRIVALS=3
 prep -top edy_lock_formal
 
 [files]

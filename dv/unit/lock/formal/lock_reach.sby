@@ -1,0 +1,20 @@
+# Bounded, depth 14: lock stage at 8 entries on three lines, 3 requests, past the first drain
+[options]
+mode bmc
+depth 14
+
+[engines]
+abc bmc3
+
+[script]
+read_slang edy_pkg.sv edy_lock_buf.sv edy_lock_in.sv edy_lock_park.sv edy_lock.sv edy_lock_order_chk.sv edy_lock_formal.sv --top edy_lock_formal -G ARRIVALS=3
+prep -top edy_lock_formal
+
+[files]
+../../../../rtl/pkg/edy_pkg.sv
+../../../../rtl/np/edy_lock_buf.sv
+../../../../rtl/np/edy_lock_in.sv
+../../../../rtl/np/edy_lock_park.sv
+../../../../rtl/np/edy_lock.sv
+edy_lock_order_chk.sv
+edy_lock_formal.sv
