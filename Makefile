@@ -97,14 +97,15 @@ coverage:
 mutants:
 	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
-# Formal proofs, every .sby file in a unit's formal folder. A proof that
-# fails, runs out of time or cannot start fails the target, unless it is
-# listed in the known failures as formal/UNIT/NAME and fails with a
-# counterexample.
+# Formal proofs, every .sby file in a unit's formal folder, FORMAL_JOBS at a
+# time. A proof that fails, runs out of time or cannot start fails the
+# target, unless it is listed in the known failures as formal/UNIT/NAME and
+# fails with a counterexample.
 FORMAL_PROOFS := $(sort $(wildcard dv/unit/*/formal/*.sby))
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 900
-FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc bitwuzla
+FORMAL_TIMEOUT ?= 1200
+FORMAL_JOBS ?= 3
+FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc bitwuzla yices-smt2
 FORMAL_KNOWN := dv/known_failures.txt
 
 .PHONY: formal
@@ -115,24 +116,37 @@ formal:
 	done
 	test -n "$(FORMAL_PROOFS)" || { echo "formal: no proofs found"; exit 1; }
 	mkdir -p $(FORMAL_DIR)
-	status=0
-	for proof in $(FORMAL_PROOFS); do
+	run_proof() {
+	  local proof=$$1 name work start result known verdict=bad
 	  name=$$(basename $$(dirname $$(dirname $$proof)))/$$(basename $$proof .sby)
 	  work=$(CURDIR)/$(FORMAL_DIR)/$$name
 	  mkdir -p $$(dirname $$work)
+	  rm -f $$work.result
 	  start=$$(date +%s)
 	  result=FAIL
 	  known=$$(grep -s "^formal/$$name " $(FORMAL_KNOWN) || true)
 	  if (cd $$(dirname $$proof) && timeout $(FORMAL_TIMEOUT) sby -f -d $$work $$(basename $$proof)) \
 	      > $$work.log 2>&1 && grep -q '^PASS' $$work/status; then
 	    result=pass
+	    verdict=good
 	    if [ -n "$$known" ]; then result="pass, listed as a known failure"; fi
-	  elif [ -n "$$known" ] && grep -q '^FAIL' $$work/status; then
+	  elif [ -n "$$known" ] && grep -qs '^FAIL' $$work/status; then
 	    result="FAIL, known"
-	  else
-	    status=1
+	    verdict=good
 	  fi
-	  echo "formal: $$name $$result in $$(( $$(date +%s) - start )) s"
+	  echo "$$verdict formal: $$name $$result in $$(( $$(date +%s) - start )) s" > $$work.result
+	}
+	for proof in $(FORMAL_PROOFS); do
+	  while [ $$(jobs -rp | wc -l) -ge $(FORMAL_JOBS) ]; do wait -n || true; done
+	  run_proof $$proof &
+	done
+	wait
+	status=0
+	for proof in $(FORMAL_PROOFS); do
+	  name=$$(basename $$(dirname $$(dirname $$proof)))/$$(basename $$proof .sby)
+	  line=$$(cat $(FORMAL_DIR)/$$name.result 2> /dev/null || echo "bad formal: $$name FAIL, no result")
+	  echo "$${line#* }"
+	  [ "$${line%% *}" = good ] || status=1
 	done
 	exit $$status
 
