@@ -111,7 +111,7 @@ FORMAL_KNOWN := dv/known_failures.txt
 .PHONY: formal
 
 formal:
-	for tool in $(FORMAL_TOOLS); do
+	@for tool in $(FORMAL_TOOLS); do
 	  command -v $$tool > /dev/null || { echo "formal: missing tool $$tool"; exit 1; }
 	done
 	test -n "$(FORMAL_PROOFS)" || { echo "formal: no proofs found"; exit 1; }
