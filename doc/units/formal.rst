@@ -11,10 +11,11 @@ immediate assertions, and a ``.sby`` file whose first line says whether the proo
 what depth. The same properties are written as concurrent SVA in the unit's bound checker in
 ``rtl/bind``, so every simulation of the unit checks them too.
 
-``make formal`` runs every ``.sby`` file it finds in those folders, one after the other, and fails
-when a proof fails, is undecided, runs past ``FORMAL_TIMEOUT`` (900 s) or cannot start because a
-tool is missing. A proof listed in ``dv/known_failures.txt`` as ``formal/<unit>/<name>`` is
-reported but does not fail the target, as long as it fails with a counterexample. Logs and
+``make formal`` runs every ``.sby`` file it finds in those folders, ``FORMAL_JOBS`` (3) at a time,
+and prints one line per proof in name order once all have ended. It fails when a proof fails, is
+undecided, runs past ``FORMAL_TIMEOUT`` (1200 s) or cannot start because a tool is missing. A
+proof listed in ``dv/known_failures.txt`` as ``formal/<unit>/<name>`` is reported but does not
+fail the target, as long as it fails with a counterexample. Logs and
 counterexample traces go to ``build/formal/<unit>``.
 
 Lock stage
@@ -63,14 +64,24 @@ atomics in flight by entry, and asserts:
 Expired requests and requests while the far side is down pass without a lock, as the
 specification allows, so only the order property exempts them.
 
-The proof is bounded at 14 cycles from reset. The stage takes requests from the third cycle on,
-so up to 12 requests arrive. That is enough for the side queue to work, and a second run
-(``lock_cover``, same wrapper, cover mode, 16 cycles) shows it. A parked read leaves (first in
-cycle 8), a parked atomic leaves with a new lock (cycle 9), and the stage drains after both (cycle
-13), so the proof reaches one cycle past the first full drain. A request that entered after the
-requester went down leaves while an orphan is still parked in cycle 8. Each further cycle makes the proof
-about three times longer. The proof runs on abc's bmc3, which reached this depth sooner than
-smtbmc with yices or bitwuzla.
+The proof (``lock``) is bounded at 13 cycles from reset. The stage takes requests from the third
+cycle on, so up to 11 requests arrive. A second proof (``lock_reach``) lets only 3 requests enter
+the crossing queue, the same wrapper with ``ARRIVALS = 3``, and goes to 14 cycles. A cover run
+(``lock_cover``, 3 requests, cover mode, 16 cycles) shows that 3 requests are enough for the side
+queue to work. A parked read leaves (first in cycle 8), a parked atomic leaves with a new lock
+(cycle 9), a request that entered after the requester went down leaves while an orphan is still
+parked (cycle 8), and the stage drains after both exits (cycle 13). The full proof therefore
+reaches both exits of the side queue, and the cut-down one reaches one cycle past the first full
+drain.
+
+Each further cycle makes the full proof three to four times longer. At 14 cycles it finished at
+its 900 s limit in a CI run, so it now stops at 13. With 4 requests the cut-down proof took 4
+minutes at 14 cycles under load and with 3 requests 2 minutes, against about a quarter of an hour
+estimated for 15 requests.
+Both proofs run on abc's bmc3, which reached these depths sooner than smtbmc with yices or
+bitwuzla. They are not inductive. An inductive form would need invariants that tie the side
+queue's slots, the lock table and the checker's records of the requests inside together, and
+those structures are being moved into RAM, so the proofs stay bounded for now.
 
 Egress scheduler
 ----------------
@@ -114,10 +125,29 @@ whenever no TLP was open kept the posted class from its turn until they stopped.
 Translation
 -----------
 
-The translation proof (``edy_xlate_range_chk``) is described with the unit. It runs
-``edy_xlate`` with 2 windows, 16 lookup segments and a 1 MiB BAR2 and checks that no crossing TLP
-leaves with its first or last dword outside the translated range of the window or segment it hit.
-It is bounded at 10 cycles.
+The translation proof (``edy_xlate_range_chk``) runs ``edy_xlate`` with 2 windows, 16 lookup
+segments and a 1 MiB BAR2 and checks that no crossing TLP leaves with its first or last dword
+outside the translated range of the window or segment it hit. The slots from the parser are free,
+except that a good header has an extent of 1 to 1024 dwords, and so are the register writes and
+the far side's state.
+
+The proof is unbounded, by k-induction of depth 7 with smtbmc and bitwuzla. Induction needs one
+more property, which the checker asserts as well: in both copies of the window state that the
+lanes compare with (the registers, and the registers with lane 0's write applied), a window of
+legal size has its page mask equal to its size, and the size lies between 2^12 bytes and half of
+BAR2. The mask decides whether a TLP hits the window and the size decides how many address bits
+the translation keeps, so from a state with the two apart the induction step lets a TLP reach past
+its window. The base case covers 7 cycles rather than the 4 that induction needs, so that the
+mask fault below still fails with a counterexample in the base case and not only in the induction
+step.
+
+A second run (``xlate_cover``, same checker, cover mode, 8 cycles) shows that the assumptions leave
+the interesting traffic in. Crossing TLPs leave through a window and through a lookup segment,
+each also with more than one dword and its last dword the last of the range, in steps 5 and 6.
+
+The checker reads the lanes' copies of the window state and lookup entry
+(``state_lane_win_s1``, ``state_lane_lut_s1``) and, of the window state, its size, page mask and
+size check (``size_log2``, ``size_mask``, ``size_ok``).
 
 Non-posted tracker
 ------------------
@@ -147,19 +177,25 @@ free within the shapes that the units around the tracker produce:
   completion only when none is open.
 * The far egress ready, the far side going down, the read request size and the RCB are free. A
   down far side sends nothing and comes back only after the tracker has flushed.
+* The requester side may go down and come back in any cycle after reset. Once it has been down,
+  a request of either source may arrive marked as an orphan, as the requests do that entered the
+  crossing queue before the drop.
 * The rewriter is a model. It takes one command at a time, is busy after anything but a drop
   until a free input ends the piece, and then reports the rows of a forwarded piece as read.
   The abort path's ready is free.
 
-The requester side never goes down in the proof, so it has no orphans. The age tick of the
-design comes from a counter of 2^16 eighths of a microsecond, which no bounded proof can reach.
-The ``.sby`` files cut it with yosys ``cutpoint`` on ``trk_oq_age_tick``, so the tick becomes a
-free input. The wrapper keeps ticks at least 5 cycles apart (the design spaces them 66 cycles or
-more) and none in the reset cycle.
+The age tick of the design comes from a counter of 2^16 eighths of a microsecond, which no
+bounded proof can reach. The ``.sby`` files cut it with yosys ``cutpoint`` on
+``trk_oq_age_tick``, so the tick becomes a free input. The wrapper keeps ticks at least 5 cycles
+apart (the design spaces them 66 cycles or more) and none in the reset cycle.
 
 The checker ``edy_np_end_chk`` follows every request by its arrival number, with its age in
-ticks counted from the age it was accepted with, as the tracker counts it. One define selects
-the safety properties or the time property, so each proof asserts only its own.
+ticks counted from the age it was accepted with, as the tracker counts it. A request is an orphan
+when it arrives marked as one, or when the requester side is down in the cycle it is accepted or
+in any cycle while it is open. An orphan is owed nothing, so nothing may go toward its requester
+any more, while the data of an orphaned engine read still goes to the engine and ends that read.
+One define selects the safety properties or the time property, so each proof asserts only its
+own.
 
 .. list-table::
    :header-rows: 1
@@ -170,14 +206,20 @@ the safety properties or the time property, so each proof asserts only its own.
      - ``a_trk_data_live``
    * - a status end only for an accepted request that has not ended
      - ``a_trk_end_once``
-   * - an abort only for an accepted request that has not ended
-     - ``a_trk_abort_once``
-   * - a drop only after its request has ended
+   * - an abort only for an accepted request that has not ended and is not an orphan
+     - ``a_trk_abort_once``, ``a_abort_has_request``
+   * - nothing but a drop or an engine read's data for an orphan, and nothing toward the
+       requester while its side is down
+     - ``a_final_has_request``, ``a_abort_has_request``
+   * - a drop only after its request has ended, or for an orphan
      - ``a_trk_drop_after_end``
    * - no two ends of one request in one cycle
      - ``a_trk_ends_differ``
-   * - an expired request ends with no run of more than 3 stalled cycles
+   * - a live request that has expired ends with no run of more than 3 stalled cycles
      - ``a_trk_end_in_time``
+
+The SVA of the orphan rule sits at the rewriter's outputs in ``edy_np_track_chk``, where an
+orphan's completion would fail to match an open request.
 
 A stalled cycle is one in which the rewriter is ready for a command and the abort path for an
 abort, yet the tracker offers neither, and no piece leaves toward the far egress and no timeout
@@ -195,6 +237,122 @@ the ordering queue accepted it, and ticks come every eighth of the period T, so 
 and a rewriter that is always ready ends within 604 cycles, inside the specification's
 9T/8 + 64. The proof does not bound W.
 
+Full and cut-down runs
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every cycle of depth makes a run with the full environment four to sixteen times longer, and
+the first read in pieces to end with both of its completions does so in step 13. The full
+environment stops at depth 10 for the safety properties and 12 for the time property. With the
+requester side free to go down, the safety proof took 5 minutes 30 seconds at depth 11 on a
+loaded machine, 4 minutes of it in the last step, which leaves too little headroom in CI. To
+reach the end of a read in pieces, the same wrapper runs again with smaller sizes, set by its
+parameters in the ``.sby`` file:
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - full runs
+     - cut-down runs (``_reach``)
+   * - requests from the lock stage (``LCK_MAX``)
+     - 15
+     - 2
+   * - engine reads (``ATM_MAX``)
+     - 15
+     - none
+   * - largest read request size (``READ_REQ_MAX``)
+     - free up to 4096 bytes
+     - 128 bytes, so pieces are 128 bytes at most
+   * - longest read (``READ_DW_MAX``)
+     - 1024 dwords
+     - 64 dwords, so at most three pieces
+   * - tag bits of a completion (``CPL_TAG_W``)
+     - all, tags 0 to 33
+     - 3, tags 0 to 7
+   * - length bits of a completion (``CPL_LEN_W``)
+     - all
+     - 6, so 1 to 63 dwords, or 1024
+   * - byte count bits of a completion (``CPL_COUNT_W``)
+     - all
+     - 9, so up to 511 bytes, or 4096
+
+With two requests of at most three pieces the tracker never takes a tag above 5, because it
+always takes the lowest free tag, so a completion on tag 6 or 7 stands for a completion on any
+tag that is not in use. Everything else, the requester and far sides going down, both completion
+lanes, the age tick and the rewriter, stays as free as in the full runs. The number of
+requests is what makes the runs long. With two requests from the lock stage the safety proof
+spends 52 seconds in the solver to reach depth 14. With an engine read as a third request the
+solver time grew four times with each step and was at 25 seconds after step 10 already, on
+course for more than half an hour at depth 14, while narrowing the completions or turning off
+lane 1 or the far side's drop changed it little.
+
+The cover runs show what each depth reaches. ``np_end_cover`` uses the full environment to the
+safety proof's depth of 10 cycles, and ``np_end_reach_cover`` the cut-down one to 14 cycles. Every
+cover of both runs is reached, in the step given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover
+     - full, step
+     - cut-down, step
+   * - an abort of a request that arrived expired
+     - 3
+     - 3
+   * - an end after a run of stalls
+     - 3
+     - 3
+   * - a status end, and a drop
+     - 7
+     - 7
+   * - a drop of a request that the requester's drop caught while open
+     - 7
+     - 7
+   * - two aborts in one cycle
+     - 7
+     - not run
+   * - the end of a forwarded read, and of an engine read
+     - 9
+     - 9, reads only
+   * - the data of an orphaned engine read
+     - 9
+     - not run
+   * - the end of a read that forwarded data before
+     - beyond the depth (12)
+     - 12
+   * - the end of a read in two pieces, both forwarded whole with their completions
+     - beyond the depth (13)
+     - 13
+   * - a drop of a read's later piece after the requester's drop, once an earlier piece was
+       forwarded whole
+     - beyond the depth (13)
+     - 13
+
+What is proved of the invariant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker carries the invariant that every accepted non-posted request gets exactly one
+completion within the timeout bound. The proofs establish the following parts of it, each only
+for the steps within its depth, counted from reset.
+
+* At most one end. No request gets a second end, an end before it was accepted, or data after
+  its end, whatever the far side sends. This is proved for up to 15 requests from the lock stage
+  and 15 engine reads in the first 10 cycles (``np_end``), and for two requests from the lock
+  stage, reads of up to three 128-byte pieces, in the first 14 cycles (``np_end_reach``), which
+  takes in the end of a read in two pieces with both completions and a requester drop before,
+  during or after it.
+* No end for an orphan. Once the requester side has gone down, its requests get no completion
+  and no abort, even after the side comes back. The data of an orphaned engine read still goes
+  to the engine. Same runs and depths as above.
+* At least one end within the bound. This is not proved as such, because no bounded run reaches
+  the timeout of a request that starts young, and the proofs do not bound the work ahead of a
+  request. What is proved is that once a request has expired (the wrapper may hand it over with
+  any age, so expiry is reached in the first cycles), the tracker never stalls for more than 3
+  cycles in a row before the request has ended (``np_end_time`` to 12 cycles with the full
+  environment, ``np_end_time_reach`` to 14 cycles with the cut-down one). The bound at real
+  scale follows from that, as worked out above. The top-level SVA ``a_completion_in_time``
+  checks the whole bound in every simulation.
+
 The time proof leaves everything around the tracker free. The far egress may hold requests
 back for the whole proof, completions may arrive on both lanes in every beat, and an age tick
 may fall in any cycle, including one that issues a piece. Earlier forms of the proof each held
@@ -208,17 +366,10 @@ one of these back, and each found a fault of the tracker that has since been men
   and completions logged on both lanes in every beat kept that log out for as long as they went
   on.
 
-The time proof is bounded at 12 cycles and the safety proof at 11. The tracker takes its first
-request in cycle 1, so up to 11 requests arrive. A third run (``np_end_cover``, same wrapper, cover mode, 13 cycles)
-reaches an abort of a request that arrived expired in step 3, a status end in step 8, the end of
-a forwarded read and of an engine read in step 9, and a drop and the end of a read of several
-pieces in step 12. The time proof therefore stops one cycle short of the first split read's
-end, and the safety proof two. The safety proof takes about a minute at 11 cycles and between a
-minute and a half and nine minutes at 12 cycles, depending on the load, which ran past the
-900 s limit of ``make formal`` in CI, so CI proves it at 11. Each further cycle makes it about
-five times longer. Runs of ``np_end`` at 12 and 13 cycles, outside CI, passed in 520 s and 8
-minutes. abc pdr had not converged on the safety properties after five minutes, so they are
-bounded as well.
+The tracker takes its first request in cycle 1, so up to 9 requests arrive in the full safety
+proof. Neither property has been made inductive. abc pdr ran for 8 minutes on the safety
+properties, cut down to two requests and an engine read, and proved none of them, and smtbmc with yices needed longer per step than abc bmc3
+on both environments, so all four runs are bounded and use bmc3.
 
 Results
 -------
@@ -233,59 +384,92 @@ Results
      - result
      - run time
    * - ``lock``, the eight lock properties
-     - ``edy_lock``, 8 entries, 32 side-queue slots, three lines
+     - ``edy_lock``, 8 entries, 32 side-queue slots, three lines, up to 15 requests
+     - abc bmc3
+     - 13 cycles
+     - pass
+     - 299 s
+   * - ``lock_reach``, the same
+     - as above, 3 requests
      - abc bmc3
      - 14 cycles
      - pass
-     - 303 s
+     - 167 s
    * - ``lock_cover``, side-queue exits, a new request past an orphan, and drain reached
-     - as above
+     - as above, 3 requests
      - smtbmc yices
      - 16 cycles
      - all four covers reached
-     - 46 s
+     - 139 s
    * - ``tx_sched``, posted waits at most 9 beats
      - ``edy_tx_sched`` and ``edy_tx_split``, all five sources
      - abc pdr
      - unbounded
      - pass
-     - 32 s
+     - 150 s
    * - ``tx_sched_aborts``, the same with aborts
      - as above, abort path free
      - abc pdr
      - unbounded
      - pass
-     - 32 s
+     - 137 s
    * - ``xlate``, translated range
      - ``edy_xlate``, 2 windows, 16 segments
      - smtbmc bitwuzla
+     - unbounded, k-induction of depth 7
+     - pass
+     - 40 s
+   * - ``xlate_cover``, crossing TLPs through windows and segments
+     - as above
+     - smtbmc yices
+     - 8 cycles
+     - all four covers reached
+     - 33 s
+   * - ``np_end``, one end per request
+     - ``edy_np_track``, 32 tags, 8 lock entries, full environment
+     - abc bmc3
      - 10 cycles
      - pass
-     - 8 s
-   * - ``np_end``, one end per request
-     - ``edy_np_track``, 32 tags, 8 lock entries
-     - abc bmc3
-     - 11 cycles
-     - pass
-     - 69 s
+     - 169 s
    * - ``np_end_time``, stalls after expiry
-     - as above, far egress, completions and age tick free
+     - as above
      - abc bmc3
      - 12 cycles
      - pass
-     - 46 s
-   * - ``np_end_cover``, every kind of end reached
+     - 138 s
+   * - ``np_end_cover``, every kind of end within the safety proof's depth
      - as above
      - smtbmc yices
-     - 13 cycles
-     - all eight covers reached
-     - 58 s
+     - 10 cycles
+     - all nine covers reached
+     - 168 s
+   * - ``np_end_reach``, one end per request
+     - as above, cut down to two requests and 128-byte pieces
+     - abc bmc3
+     - 14 cycles
+     - pass
+     - 217 s
+   * - ``np_end_time_reach``, stalls after expiry
+     - as above, cut down
+     - abc bmc3
+     - 14 cycles
+     - pass
+     - 128 s
+   * - ``np_end_reach_cover``, the end of a read in two pieces and a requester drop
+     - as above, cut down
+     - smtbmc yices
+     - 14 cycles
+     - all nine covers reached
+     - 347 s
 
-Run times are wall-clock times on a machine shared with other jobs, of ``make formal`` or, for
-the tracker, of each ``.sby`` file run alone while other proofs and builds ran beside it.
+The run times are those of ``make formal FORMAL_JOBS=2`` on the shared 8-core machine, under a
+load of about 20 from other jobs, and include yosys's preparation of each model. The whole target
+took 18 minutes 6 seconds. The proofs add up to 35 minutes, so three at a time they take about
+12 minutes under that load, and the longest proof uses 29% of its limit. On the quieter machine
+of earlier runs the same egress proofs took 32 s, a fifth of these times.
 
 Every proof was also made to fail. Each change below was made in a scratch copy of the
-repository, and all but two made the proof fail with a counterexample.
+repository, and all but one made the proof fail with a counterexample.
 
 .. list-table::
    :header-rows: 1
@@ -328,16 +512,16 @@ repository, and all but two made the proof fail with a counterexample.
      - fails in step 17, the 10-beat wait above
    * - ``xlate``
      - the window mask in ``edy_xlate_lane`` one bit too wide (``<=`` for ``<``)
-     - fails in step 6
-   * - ``np_end``
+     - fails in the base case in step 6 (with a base case of 4 cycles, the induction step fails)
+   * - ``np_end_reach``
      - the service picker no longer skips a tag held in a service stage (``!in_service[t]``)
-     - fails in step 10, a second status end for one request
+     - fails in step 9, a second status end for one request
    * - ``np_end``
      - the abort stages no longer hide their tags from the pickers
      - fails in step 9, a second abort for one request
-   * - ``np_end``
+   * - ``np_end_reach``
      - the look stage no longer drops the rest of a chain after its end (``tag_head_discard_q``)
-     - passes (see below)
+     - fails in step 12, a piece forwarded after its read has ended
    * - ``np_end_time``
      - the splitter no longer sees a request's own expiry (``split_expired`` only on far down)
      - fails in step 6
@@ -358,9 +542,11 @@ goes first. A parked request waits on the slots of its line ahead of it, so it c
 eligible before them. The change only alters the order between lines, which no property here
 constrains.
 
-The change to the rest of a chain survives because of the depth. The first drop after an end
-comes in step 12, so the command that the change sends in its place would come after the
-last step the proof checks.
+The change to the rest of a chain survived the earlier tracker proof, which stopped at 11 cycles,
+because the first drop after an end comes in step 12. The cut-down run reaches it. The rows of
+the lock stage, the egress, the abort stages and the time proof were run before this round of
+changes, each at a depth no smaller than today's, and each fails in a step that today's depth
+still checks. They were not run again.
 
 The new assertions were run in simulation with the unit testbenches. The lock stage tests pass at
 8, 32 and 64 entries on Verilator, and at 8 entries on the simulator of the make include with no
@@ -380,12 +566,14 @@ What is not proved
 ------------------
 
 * The tracker proofs stop at the tracker's outputs, so the rewriter's cut of a piece into
-  completions is checked only by the unit and top-level tests. They run at 32 tags with the
-  requester side up, reach about 11 requests in 12 cycles, never fill the tag table, and stop
-  one cycle short of the first end of a read cut into pieces. They
-  bound the runs of stalled cycles after a request expires, not the work handed on ahead of it.
-* The lock stage is proved to a depth of 14 cycles only, at 8 entries, so the side queue holds
-  at most 12 requests in the proof. Progress of parked requests is not proved.
+  completions is checked only by the unit and top-level tests. They run at 32 tags and never
+  fill the tag table. With the full environment they reach about 9 requests in 10 cycles and
+  stop short of the first end of a read cut into pieces. Only the cut-down runs, with two
+  requests from the lock stage, no engine read and pieces of 128 bytes, reach that end. They
+  bound the runs of stalled cycles after a request expires, not the work handed on ahead of it,
+  so that every request ends at all is not proved.
+* The lock stage is proved to 13 cycles with up to 11 requests and to 14 cycles with 3, at 8
+  entries. Progress of parked requests is not proved.
 * The egress proof covers the scheduler and split unit, not the head queues, credit unit and
   packer. It assumes completions no longer than 128 dwords, and counts beats offered to the
   packer, not cycles of controller ready.

@@ -216,17 +216,22 @@ m51) left the table because the retiming of the ordering queue and the
 synchronization memory removed their lines.
 
 `make formal` proves the lock stage's line ownership, same-line order and
-that nothing is lost or duplicated to depth 14 at 8 entries, that a posted
-write waits at most 9 beats behind other classes at the egress (unbounded),
-the translated range of translation to depth 10, and at the tracker with 32
-tags, to depth 11, that every accepted request gets at most one end and only
-while it is open, and to depth 12 that an expired request ends with no run of
-more than 3 stalled cycles whatever the far egress, the completions and the age tick
-do. These tracker proofs found three faults (a piece issued in an age-tick
-cycle missed that tick, an expired request waited behind a request that the
-far egress held, and timeout aborts waited for their logs), which are fixed.
-The protocol model passed all 23 of its runs before the lock and atomic RTL
-was written (`make model`, about five minutes) and was not run again.
+that nothing is lost or duplicated to depth 13 at 8 entries, and to depth 14
+with 3 requests (past the first drain), that a posted write waits at most 9
+beats behind other classes at the egress (unbounded), and the translated range
+of translation (unbounded, by induction). At the tracker with 32 tags and the
+requester side free to go down, it proves to depth 10 that every accepted
+request gets at most one end, only while it is open and never after its
+requester went down, and to depth 12 that an expired request ends with no run
+of more than 3 stalled cycles whatever the far egress, the completions and the
+age tick do. Cut down to two requests and 128-byte pieces, both tracker
+proofs reach depth 14, past the end of a read in two pieces. These tracker
+proofs found three faults (a piece issued in an age-tick cycle missed that
+tick, an expired request waited behind a request that the far egress held,
+and timeout aborts waited for their logs), which are fixed. The protocol
+model passed all 24 of its runs (`make model`, 18 minutes on one thread
+under load) after the synchronization memory's full writes began to wait
+behind any read-modify-write.
 
 `make test` passed all 645 of its test cases in the last `.ci/run`, and
 `test_random_long`, listed in `dv/known_failures.txt`, failed as listed.
@@ -267,11 +272,13 @@ Each line gives the issue and its reason.
 - `test_random_long` fails: a write toward host A that was open when link A
   dropped ends without nullify later than the interface specification allows.
   Its cause has not been analysed (`dv/known_failures.txt`).
-- The tracker's proofs are bounded at depth 11 and 12, two and one cycles
-  short of the first end of a read cut into pieces, and leave out a requester
-  side going down. At depth 12 the safety proof ran past the 900 s limit of
-  `make formal` in CI, so CI proves it at depth 11.
-  The lock-stage proof is bounded at depth 14.
+- The tracker's proofs are bounded. With the full environment they stop at
+  depth 10 (safety) and 12 (time), short of the first end of a read cut into
+  pieces in step 13. Only the runs cut down to two requests reach it, at
+  depth 14. That every request gets at least one end is not proved, only that
+  an expired one is never stalled for more than 3 cycles in a row.
+- The lock-stage proofs are bounded, at depth 13 with up to 15 requests and
+  at depth 14 with 3.
 - A timeout abort waits for its log only once 65,535 timeout logs of one
   source are pending (stated in the interface specification).
 - Local BAR0 and BAR4 requests of a host whose link dropped are not marked as
