@@ -149,6 +149,7 @@ translated range of the window or segment it hit, that crossing TLPs only leave 
 was able to take them, and that events leave only with the end of a TLP.
 
 ``make -C dv/unit/xlate formal`` proves the range property with SymbiYosys for 2 windows, 16
-lookup segments and a 1 MiB BAR2, from reset to a depth of 10 cycles, with any stream of slots
-whose good headers have extents of 1 to 1024 dwords. The proof is bounded, so it covers state
-built by up to 20 register writes. It takes under a minute.
+lookup segments and a 1 MiB BAR2, with any stream of slots whose good headers have extents of 1
+to 1024 dwords. The proof is unbounded, by k-induction, so it covers any state that register
+writes can build. It takes under a minute. The formal proofs description gives the window-size
+property that the induction needs.
