@@ -522,6 +522,12 @@ repository, and all but one made the proof fail with a counterexample.
    * - ``np_end_reach``
      - the look stage no longer drops the rest of a chain after its end (``tag_head_discard_q``)
      - fails in step 12, a piece forwarded after its read has ended
+   * - ``np_end_reach``
+     - the look stage no longer turns an orphan's command into a drop (``tag_orphan_q`` left out)
+     - fails in step 7, a command toward a requester that went down
+   * - ``np_end_reach``
+     - the abort lanes no longer drop an orphan's abort (``abt_drop`` without ``tag_orphan_q``)
+     - fails in step 7, an abort for an orphan
    * - ``np_end_time``
      - the splitter no longer sees a request's own expiry (``split_expired`` only on far down)
      - fails in step 6

@@ -1,4 +1,5 @@
-// Tracker at 32 tags with a free far side, a modelled rewriter and a cut age tick
+// Tracker at 32 tags with a free far side, a modelled rewriter and a cut age tick. The
+// parameters cut the environment down for the deeper runs.
 module edy_np_track_formal
   import edy_pkg::*;
   import edy_np_pkg::*;
@@ -10,10 +11,7 @@ module edy_np_track_formal
     parameter int unsigned       READ_DW_MAX  = 1024,
     parameter int unsigned       CPL_TAG_W    = TAG_W,
     parameter int unsigned       CPL_LEN_W    = 10,
-    parameter int unsigned       CPL_COUNT_W  = 12,
-    parameter bit                CPL_LANE_1   = 1'b1,
-    parameter bit                FAR_DOWN     = 1'b1,
-    parameter bit                REQ_DOWN     = 1'b1
+    parameter int unsigned       CPL_COUNT_W  = 12
 ) (
     input logic clk,
 
@@ -139,7 +137,7 @@ module edy_np_track_formal
   end
 
   always_comb begin
-    if (!rst_n || !REQ_DOWN) assume (!req_down);
+    if (!rst_n) assume (!req_down);
     if (!down_seen_q && !req_down) assume (!lck_orphan && !atm_orphan);
   end
 
@@ -253,7 +251,6 @@ module edy_np_track_formal
 
   always_comb begin
     if (far_down_q && !flush_done) assume (far_down);
-    if (!FAR_DOWN) assume (!far_down);
   end
 
   // Completions: lane 0 may run over several beats, lane 1 starts in segment 1 and either
@@ -282,7 +279,6 @@ module edy_np_track_formal
 
   always_comb begin
     if (far_down) assume (cpl_valid == '0 && cpl_eop == '0 && cpl_row == '0);
-    if (!CPL_LANE_1) assume (!cpl_valid[1]);
     if (!cpl_eop[0]) assume (!cpl_eop_bad[0]);
     if (!cpl_eop[1]) assume (!cpl_eop_bad[1]);
     if (!cpl_valid[1]) assume (!cpl_eop[1] && !cpl_row[1]);
