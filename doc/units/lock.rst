@@ -120,6 +120,45 @@ new ones. A request may still leave the decision stage in the cycle a parked
 request of another line is picked, and the pick then counts that grant when
 it asks for an entry.
 
+Parked requests in RAM
+~~~~~~~~~~~~~~~~~~~~~~
+
+A parked request is only read back once, when it leaves, so most of it sits
+in a one-port RAM behind ``edy_ram_sp``, one word per slot. Only what is
+compared or updated at every slot in every cycle stays in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Kept in
+     - Why
+   * - line (``hdr.addr[63:6]``)
+     - flops, 58 bits per slot
+     - compared with the head of the input ring in every cycle, and written
+       into the lock table by an exit-stage grant
+   * - age, valid, atomic, wait mask, blocked flag and entry, orphan flag, age matrix
+     - flops
+     - counted, cleared or compared at every slot in every cycle
+   * - rest of the header, the lower address bits, kind, destination, window,
+       lookup fields and the 256-bit operand
+     - RAM, 380 bits by 32 words
+     - read once, by the exit stage
+
+The side queue thus takes 12,160 bits out of flops in each lock stage. The wrapper builds it from macros, because it is larger
+than 4,096 bits at every entry count.
+
+A park writes the word of its slot. In every other cycle in which the exit
+stage will hold a request, the RAM reads that request's slot, which is the
+new pick or the slot the exit stage keeps while the output buffer is full.
+The exit stage may send only in a cycle after such a read (``exit_ready``),
+because read data of the RAM is valid for one cycle only. The decision
+stage parks only while the exit stage is empty, so a park and a read meet
+only when a park and a new pick fall in the same cycle. The park is written
+and the pick is read in the next cycle, and that parked request leaves a
+cycle later than it would have. Nothing else changes, because the exit
+stage already waits whenever the output buffer is full.
+
 Every grant is checked against the entries left. A parked atomic is picked
 only when an entry is left after any grant of the decision stage or the exit
 stage in that cycle. While a parked atomic of an unlocked line waits for an
@@ -271,6 +310,9 @@ inside. The bound checker ``edy_lock_chk`` asserts that:
   entry,
 * the output is held until taken, and ready is low in the first cycle after
   reset and while the ring is full,
+* the request that the exit stage sends is the one that parked in its slot,
+  field by field except the age, against a copy the checker keeps per slot,
+  and the exit stage sends only after the read of its slot,
 * a request leaves marked as an orphan exactly when it entered the crossing
   queue in or before a cycle with the requester down, or was inside the stage
   in such a cycle. The checker numbers the requests as they enter the queue
@@ -332,6 +374,10 @@ cycles ahead, up to two per cycle.
        head: A1 takes the entry that A0 frees, at five offsets
    * - ``test_expiry_while_parked``
      - parked requests expire behind a held atomic
+   * - ``test_park_beside_leave``
+     - reads parked behind a held atomic are freed at four offsets while
+       requests of another held line park, so a park and a pick fall in one
+       cycle and the pick leaves a cycle late
    * - ``test_far_down_full_side_queue``
      - far side down with a full side queue, held entries and arriving traffic
    * - ``test_requester_down_orphans``

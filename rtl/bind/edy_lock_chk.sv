@@ -37,9 +37,13 @@ module edy_lock_chk
     input logic                                        park_push,
     input np_req_t                                     park_push_req,
     input logic    [           N_PARK-1:0]             slot_valid_q,
+    input logic    [           N_PARK-1:0]             park_free_slot,
+    input logic                                        park_beside_pick,
     input logic    [ $clog2(N_PARK+1)-1:0]             park_count_q,
     input logic                                        exit_leave,
     input logic                                        exit_valid,
+    input logic                                        exit_ready,
+    input np_req_t                                     exit_req,
     input logic    [           N_PARK-1:0]             exit_slot,
     input logic                                        exit_grant,
     input logic                                        head_copy_ok,
@@ -453,6 +457,37 @@ module edy_lock_chk
   a_flush_nothing_inside :
   assert property (@(posedge clk) disable iff (!armed) lck_flush_done |-> shadow_empty);
 
+  // A parked request leaves the side queue's RAM as it parked. The age is
+  // counted in flops and checked above.
+  np_req_t slot_copy[N_PARK];
+  np_req_t exit_expected;
+  np_req_t exit_seen;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < N_PARK; s++) begin
+      if (park_push && park_free_slot[s]) slot_copy[s] <= park_push_req;
+    end
+  end
+
+  always_comb begin
+    exit_expected = '0;
+    for (int s = 0; s < N_PARK; s++) begin
+      if (exit_slot[s]) exit_expected = slot_copy[s];
+    end
+    exit_expected.age = '0;
+    exit_seen = exit_req;
+    exit_seen.age = '0;
+  end
+
+  a_exit_request :
+  assert property (@(posedge clk) disable iff (!armed) exit_leave |-> exit_seen == exit_expected);
+  a_exit_read :
+  assert property (@(posedge clk) disable iff (!armed) exit_leave |-> exit_ready && exit_valid);
+  c_park_beside_pick :
+  cover property (@(posedge clk) disable iff (!armed) park_beside_pick);
+  c_exit_late :
+  cover property (@(posedge clk) disable iff (!armed) exit_valid && !exit_ready);
+
 endmodule
 
 bind edy_lock edy_lock_chk #(
@@ -484,9 +519,13 @@ bind edy_lock edy_lock_chk #(
     .park_push(park_push),
     .park_push_req(dec_req),
     .slot_valid_q(u_park.slot_valid_q),
+    .park_free_slot(u_park.park_free_slot),
+    .park_beside_pick(park_push && u_park.pick && u_park.pick_allowed),
     .park_count_q(park_count_q),
     .exit_leave(exit_leave),
     .exit_valid(exit_valid),
+    .exit_ready(exit_ready),
+    .exit_req(exit_req),
     .exit_slot(exit_slot),
     .exit_grant(exit_grant),
     .head_copy_ok(!u_in.in_head_valid ||

@@ -225,6 +225,7 @@ module edy_lock
   logic     [  LOCK_IDX_W-1:0] park_lock;
 
   logic                        exit_valid;
+  logic                        exit_ready;
   logic     [      N_PARK-1:0] exit_slot;
   np_req_t                     exit_req;
   logic     [       AGE_W-1:0] exit_age;
@@ -291,7 +292,7 @@ module edy_lock
   assign dec_leave = dec_valid_q && !exit_valid && (dec_to_park || !out_full) && dec_fits;
   assign dec_load = in_valid && !exit_valid && (!dec_valid_q || dec_leave);
 
-  assign exit_leave = exit_valid && !out_full;
+  assign exit_leave = exit_valid && exit_ready && !out_full;
   assign dec_exit_match = ((dec_park_q & exit_slot) != '0);
 
   assign grant = (dec_leave && dec_to_grant) || (exit_leave && exit_grant);
@@ -391,6 +392,7 @@ module edy_lock
       .park_entry_ok    (park_entry_ok),
       .park_wants_entry (park_wants_entry),
       .exit_valid       (exit_valid),
+      .exit_ready       (exit_ready),
       .exit_slot        (exit_slot),
       .exit_req         (exit_req),
       .exit_age         (exit_age),

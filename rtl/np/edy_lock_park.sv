@@ -3,7 +3,8 @@
 // it and the lock entry that holds its line, and both are cleared as those
 // slots leave and that entry is released. Each cycle we pick the oldest slot
 // that may leave, register the pick, and send that slot out from the exit
-// stage in the next cycle.
+// stage in the next cycle. Lines, ages and order stay in flops, and the rest
+// of each parked request sits in a one-port RAM that the pick reads.
 module edy_lock_park
   import edy_pkg::*;
 #(
@@ -43,6 +44,8 @@ module edy_lock_park
 
     // exit stage
     output logic                     exit_valid,
+    // the slot's request was read in the last cycle
+    output logic                     exit_ready,
     output logic    [    N_PARK-1:0] exit_slot,
     output np_req_t                  exit_req,
     output logic    [     AGE_W-1:0] exit_age,
@@ -53,9 +56,117 @@ module edy_lock_park
     input  logic    [LOCK_IDX_W-1:0] exit_lock
 );
 
+  localparam int unsigned SLOT_W = $clog2(N_PARK);
+
+  // What the RAM keeps of a parked request: all but the line and the age
+  typedef struct packed {
+    logic [2:0]           fmt;
+    logic [4:0]           typ;
+    logic [2:0]           tc;
+    logic [2:0]           attr;
+    logic                 th;
+    logic                 td;
+    logic                 ep;
+    logic [1:0]           at;
+    logic [9:0]           length;
+    logic [15:0]          req_id;
+    logic [TAG_W-1:0]     tag;
+    logic [3:0]           last_be;
+    logic [3:0]           first_be;
+    logic [LINE_LSB-1:0]  offset;
+    logic [15:0]          cpl_id;
+    logic [2:0]           cpl_status;
+    logic                 bcm;
+    logic [11:0]          byte_count;
+    tlp_kind_e            kind;
+    dest_e                dest;
+    cpl_status_e          rej_status;
+    logic [WIN_IDX_W-1:0] win;
+    logic                 lut_hit;
+    logic [LUT_IDX_W-1:0] lut_idx;
+    logic                 fabric_only;
+    logic [255:0]         operand;
+  } park_word_t;
+
+  // The line and the age have flops of their own
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic park_word_t park_pack(input np_req_t req);
+    park_word_t word;
+    word.fmt         = req.hdr.fmt;
+    word.typ         = req.hdr.typ;
+    word.tc          = req.hdr.tc;
+    word.attr        = req.hdr.attr;
+    word.th          = req.hdr.th;
+    word.td          = req.hdr.td;
+    word.ep          = req.hdr.ep;
+    word.at          = req.hdr.at;
+    word.length      = req.hdr.length;
+    word.req_id      = req.hdr.req_id;
+    word.tag         = req.hdr.tag;
+    word.last_be     = req.hdr.last_be;
+    word.first_be    = req.hdr.first_be;
+    word.offset      = req.hdr.addr[LINE_LSB-1:0];
+    word.cpl_id      = req.hdr.cpl_id;
+    word.cpl_status  = req.hdr.cpl_status;
+    word.bcm         = req.hdr.bcm;
+    word.byte_count  = req.hdr.byte_count;
+    word.kind        = req.kind;
+    word.dest        = req.dest;
+    word.rej_status  = req.rej_status;
+    word.win         = req.win;
+    word.lut_hit     = req.lut_hit;
+    word.lut_idx     = req.lut_idx;
+    word.fabric_only = req.fabric_only;
+    word.operand     = req.operand;
+    return word;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic np_req_t park_unpack(input park_word_t word, input logic [LINE_W-1:0] line,
+                                          input logic [AGE_W-1:0] age);
+    np_req_t req;
+    req.hdr.fmt        = word.fmt;
+    req.hdr.typ        = word.typ;
+    req.hdr.tc         = word.tc;
+    req.hdr.attr       = word.attr;
+    req.hdr.th         = word.th;
+    req.hdr.td         = word.td;
+    req.hdr.ep         = word.ep;
+    req.hdr.at         = word.at;
+    req.hdr.length     = word.length;
+    req.hdr.req_id     = word.req_id;
+    req.hdr.tag        = word.tag;
+    req.hdr.last_be    = word.last_be;
+    req.hdr.first_be   = word.first_be;
+    req.hdr.addr       = {line, word.offset};
+    req.hdr.cpl_id     = word.cpl_id;
+    req.hdr.cpl_status = word.cpl_status;
+    req.hdr.bcm        = word.bcm;
+    req.hdr.byte_count = word.byte_count;
+    req.kind           = word.kind;
+    req.dest           = word.dest;
+    req.rej_status     = word.rej_status;
+    req.win            = word.win;
+    req.lut_hit        = word.lut_hit;
+    req.lut_idx        = word.lut_idx;
+    req.fabric_only    = word.fabric_only;
+    req.age            = age;
+    req.operand        = word.operand;
+    return req;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_index(input logic [N_PARK-1:0] onehot);
+    logic [SLOT_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < N_PARK; i++) begin
+      index = index | (SLOT_W'(i) & {SLOT_W{onehot[i]}});
+    end
+    return index;
+  endfunction
+
   // Slot state
   logic    [N_PARK-1:0]                 slot_valid_q;
-  np_req_t [N_PARK-1:0]                 slot_req_q;
+  logic    [N_PARK-1:0][    LINE_W-1:0] slot_line_q;
   logic    [N_PARK-1:0][     AGE_W-1:0] slot_age_q;
   logic    [N_PARK-1:0]                 slot_atomic_q;
   logic    [N_PARK-1:0][    N_PARK-1:0] slot_wait_q;
@@ -99,7 +210,7 @@ module edy_lock_park
   always_comb begin
     for (int i = 0; i < N_PARK; i++) begin
       park_probe_match[i] = slot_valid_q[i] &&
-                            (slot_req_q[i].hdr.addr[63:LINE_LSB] == park_probe_line);
+                            (slot_line_q[i] == park_probe_line);
     end
   end
 
@@ -183,19 +294,57 @@ module edy_lock_park
   assign exit_orphan = ((slot_orphan_q & exit_slot_q) != '0);
 
   always_comb begin
-    exit_req  = '0;
     exit_age  = '0;
     exit_line = '0;
     for (int i = 0; i < N_PARK; i++) begin
-      exit_req  = exit_req | (slot_req_q[i] & {$bits(np_req_t) {exit_slot_q[i]}});
       exit_age  = exit_age | (slot_age_q[i] & {AGE_W{exit_slot_q[i]}});
-      exit_line = exit_line | (slot_req_q[i].hdr.addr[63:LINE_LSB] & {LINE_W{exit_slot_q[i]}});
+      exit_line = exit_line | (slot_line_q[i] & {LINE_W{exit_slot_q[i]}});
     end
   end
 
   assign exit_valid = exit_valid_q;
   assign exit_slot  = exit_slot_q;
   assign exit_grant = exit_grant_q;
+
+  // Request RAM. A park writes its slot and otherwise the exit stage of the
+  // next cycle reads its slot, either the new pick or the held one. The
+  // decision stage parks only while the exit stage is empty, so the two meet
+  // only when a park and a new pick fall in one cycle. The park wins, and the
+  // picked slot is read in the next cycle and leaves a cycle late.
+  logic                    exit_next_valid;
+  logic       [SLOT_W-1:0] exit_next_index;
+  logic       [SLOT_W-1:0] pick_index;
+  logic                    store_read;
+  logic                    exit_ready_q;
+  park_word_t              store_rdata;
+
+  assign pick_index = park_entry_ok ? slot_index(pick_all) : slot_index(pick_read);
+  assign exit_next_valid = pick_allowed ? pick : exit_valid_q;
+  assign exit_next_index = pick_allowed ? pick_index : slot_index(exit_slot_q);
+  assign store_read = exit_next_valid && !park_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_ready_q <= 1'b0;
+    end else begin
+      exit_ready_q <= store_read;
+    end
+  end
+
+  edy_ram_sp #(
+      .WIDTH($bits(park_word_t)),
+      .DEPTH(N_PARK)
+  ) u_store (
+      .clk      (clk),
+      .ram_en   (park_push || store_read),
+      .ram_we   (park_push),
+      .ram_addr (park_push ? slot_index(park_free_slot) : exit_next_index),
+      .ram_wdata(park_pack(park_push_req)),
+      .ram_rdata(store_rdata)
+  );
+
+  assign exit_ready = exit_ready_q;
+  assign exit_req   = park_unpack(store_rdata, exit_line, exit_age);
 
   // Releases reach the parked slots a cycle late, to keep the release inputs
   // off the compares of every slot. A slot then leaves a cycle later. This is
@@ -281,7 +430,7 @@ module edy_lock_park
     end
   end
 
-  // The lowest free slot takes the payload every cycle, and every free slot
+  // The lowest free slot takes the line every cycle, and every free slot
   // the age, so the push only reaches the valid bits. Both are written before
   // any use, so neither is reset.
   always_comb begin
@@ -293,7 +442,7 @@ module edy_lock_park
   always_ff @(posedge clk) begin
     for (int i = 0; i < N_PARK; i++) begin
       if (park_free_slot[i]) begin
-        slot_req_q[i] <= park_push_req;
+        slot_line_q[i] <= park_push_req.hdr.addr[63:LINE_LSB];
       end
       slot_age_q[i] <= slot_age_next[i];
     end

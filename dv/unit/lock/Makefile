@@ -11,7 +11,7 @@ TESTS ?=
 TESTS_common := test_no_park_throughput test_random_mix test_random_down_and_expiry test_unrelated_pass test_full_table_holds_head \
   test_p1_back_to_back_atomics test_p2_release_meets_new_atomic test_p3_parked_leave_in_order \
   test_p4_full_side_queue_drains test_p4_exit_without_entry test_parked_atomic_first \
-  test_expiry_while_parked \
+  test_expiry_while_parked test_park_beside_leave \
   test_far_down_full_side_queue test_requester_down_orphans test_random_requester_down \
   test_reset_mid_traffic
 TESTS_lock32 := $(TESTS_common)
@@ -43,8 +43,10 @@ formal:
 # The default build on the simulator of the make include, with the bound
 # checker that holds the concurrent form of the formal properties
 SIM_DIR := $(BUILD_DIR)/simulator
-SIM_SOURCES := $(addprefix $(REPO)/,rtl/pkg/edy_pkg.sv rtl/np/edy_lock_buf.sv rtl/np/edy_lock_in.sv \
-  rtl/np/edy_lock_park.sv rtl/np/edy_lock.sv rtl/bind/edy_lock_chk.sv)
+SIM_SOURCES := $(addprefix $(REPO)/,rtl/pkg/edy_pkg.sv rtl/common/edy_ram_pkg.sv \
+  rtl/common/edy_ram_macro.sv rtl/common/edy_ram_sp.sv $(shell cat $(REPO)/rtl/sim/sim.f) \
+  rtl/np/edy_lock_buf.sv rtl/np/edy_lock_in.sv rtl/np/edy_lock_park.sv rtl/np/edy_lock.sv \
+  rtl/bind/edy_lock_chk.sv)
 SIM_TOP := edy_lock
 SIM_DUT := edy_lock
 SIM_MODULES := test_lock

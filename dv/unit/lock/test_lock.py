@@ -242,6 +242,47 @@ async def test_p3_parked_leave_in_order(dut):
 
 
 @lock_test
+async def test_park_beside_leave(dut):
+    """Parked reads of one line are freed while requests of another held line park, so a park
+    and the pick of a parked request fall in one cycle on the side queue's RAM. The pick then
+    leaves a cycle late, and every request leaves as it entered and in order on its line."""
+    bench = await new_bench(dut, seed=53)
+    bench.hold = lambda request: bench.rng.randrange(1, 6)
+    beside = []
+    late = []
+
+    def watch(bench):
+        if int(dut.park_push.value) and int(dut.u_park.pick.value) and int(dut.u_park.pick_allowed.value):
+            beside.append(bench.cycle)
+        if int(dut.exit_valid.value) and not int(dut.exit_ready.value):
+            late.append(bench.cycle)
+
+    bench.hooks.append(watch)
+    blocker = held_atomic(bench, HOT[1])
+    assert await bench.run_until(lambda: bench.left(blocker), 20)
+    freed = []
+    for turn in range(8):
+        line = 0x2_0000_0000 + 0x40 * turn
+        holder = held_atomic(bench, line)
+        parked = [bench.read(line + 8), bench.read(line + 16)]
+        assert await bench.run_until(lambda: bench.left(holder), 40)
+        await bench.run(6)
+        assert not any(bench.left(r) for r in parked)
+        for index in range(3):
+            bench.read(HOT[1] + 8 * index)
+        await bench.run(turn % 4)
+        bench.release_now(holder.ident)
+        await bench.run(12)
+        freed.append(parked)
+    for parked in freed:
+        assert all(bench.left(r) for r in parked), "a freed read stayed parked"
+    bench.release_now(blocker.ident)
+    await settle(bench)
+    assert beside, "no park fell in the cycle of a pick"
+    assert late, "no exit waited for its read"
+
+
+@lock_test
 async def test_p4_full_side_queue_drains(dut):
     """A0 holds a line, the side queue fills with requests of that line and the next ones wait
     at the head. After A0's release everything drains."""

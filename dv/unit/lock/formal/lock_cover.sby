@@ -7,11 +7,13 @@ depth 16
 smtbmc yices
 
 [script]
-read_slang edy_pkg.sv edy_lock_buf.sv edy_lock_in.sv edy_lock_park.sv edy_lock.sv edy_lock_order_chk.sv edy_lock_formal.sv --top edy_lock_formal
+read_slang -D EDY_RAM_BEHAVIOURAL edy_pkg.sv edy_ram_pkg.sv edy_ram_sp.sv edy_lock_buf.sv edy_lock_in.sv edy_lock_park.sv edy_lock.sv edy_lock_order_chk.sv edy_lock_formal.sv --top edy_lock_formal
 prep -top edy_lock_formal
 
 [files]
 ../../../../rtl/pkg/edy_pkg.sv
+../../../../rtl/common/edy_ram_pkg.sv
+../../../../rtl/common/edy_ram_sp.sv
 ../../../../rtl/np/edy_lock_buf.sv
 ../../../../rtl/np/edy_lock_in.sv
 ../../../../rtl/np/edy_lock_park.sv
