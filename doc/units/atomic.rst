@@ -80,6 +80,50 @@ atomics run at once as there are lock entries. An entry goes through these state
      - free
      - the lock stage grants the entry again
 
+Entries in RAM
+~~~~~~~~~~~~~~
+
+Each entry's request fields and old value are read at one index at a time, by the
+read toward the tracker and by the ALU, so they sit in two one-port RAMs behind
+``edy_ram_sp``, indexed by the lock entry. What the pickers and the age tick look at in
+every entry and every cycle stays in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Kept in
+     - Why
+   * - state, age, orphan, poison and pending-release flags
+     - flops
+     - read or counted at every entry in every cycle
+   * - dword offset (address bits 5 to 2)
+     - flops, 4 bits per entry
+     - picks the old value out of the row in the cycle the data arrives, when the
+       entry RAM may be busy with an accept
+   * - requester ID, tag, TC, attributes, address, operation, size, window, operand
+       and compare value (359 bits)
+     - entry RAM
+     - read once for the tracker's read and once for the ALU
+   * - old value (128 bits)
+     - old-value RAM
+     - written when the data arrives, read once for the ALU
+
+The wrapper keeps an array of up to 4,096 bits in flops, so with 8 entries both RAMs
+are flops, with 32 entries the entry RAM is built from macros and the old-value RAM
+(exactly 4,096 bits) stays in flops, and with 64 entries both are macros.
+
+Neither the accept nor the arriving data can wait, so each writes its RAM ahead of any
+read in its cycle. A read is made only in a cycle its RAM is not written, and the ALU's
+read goes ahead of the read for the tracker, because the ALU frees entries. The ALU reads
+both RAMs in the same cycle. The data of a read lands in the read register or the ALU
+register in the next cycle if that register is free then, and is otherwise dropped and
+the entry read again later. An entry whose read is in flight is not picked again. The
+ALU reads only while the ALU register or the result register is free, so a stalled
+egress does not take every cycle of the entry RAM from the tracker's reads. Compared
+with flops, the read toward the tracker and the ALU each take one more cycle, and a
+collision costs the read one more.
+
 The read is a memory read of the operand size at the translated address, with the
 requester's ID and tag in its record, the request's TC, attributes and age, and a flag
 that marks it as the engine's. It enters the splitter ahead of the lock stage's requests,

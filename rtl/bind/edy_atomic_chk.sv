@@ -41,7 +41,21 @@ module edy_atomic_chk
     input logic      rw_atm_cpl_ready,
     input logic      atm_lck_valid,
     input logic      rw_atm_data_valid,
-    input atm_data_t rw_atm_data
+    input atm_data_t rw_atm_data,
+
+    // The engine's ALU register, read from its RAMs
+    input logic                  alu_valid,
+    input logic [$clog2(N_LOCK)-1:0] alu_idx,
+    input logic [          15:0] alu_req_id,
+    input logic [     TAG_W-1:0] alu_tag,
+    input logic [          63:0] alu_addr,
+    input logic [ WIN_IDX_W-1:0] alu_win,
+    input logic [         127:0] alu_operand,
+    input logic [         127:0] alu_compare,
+    input logic [         127:0] alu_old,
+    input logic                  accept_beside_read,
+    input logic                  data_beside_compute,
+    input logic                  fetch_dropped
 );
 
   // Checks are armed by the first reset. Flops start from random values and
@@ -175,6 +189,80 @@ module edy_atomic_chk
   a_result_age :
   assert property (@(posedge clk) disable iff (!armed) result_age <= AGE_EXPIRED);
 
+  // What the engine reads back from its RAMs is what it took, kept here from the
+  // lock stage's output and the read data
+  logic [N_LOCK-1:0][ 15:0]          copy_req_id;
+  logic [N_LOCK-1:0][TAG_W-1:0]      copy_tag;
+  logic [N_LOCK-1:0][ 63:0]          copy_addr;
+  logic [N_LOCK-1:0][WIN_IDX_W-1:0]  copy_win;
+  logic [N_LOCK-1:0][127:0]          copy_operand;
+  logic [N_LOCK-1:0][127:0]          copy_compare;
+  logic [N_LOCK-1:0][127:0]          copy_old;
+  logic                              read_copy_ok;
+  logic                              alu_copy_ok;
+
+  always_ff @(posedge clk) begin
+    if (atm_lck_valid) begin
+      copy_req_id[grant_idx] <= lck_out.req.hdr.req_id;
+      copy_tag[grant_idx]    <= lck_out.req.hdr.tag;
+      copy_addr[grant_idx]   <= lck_out.req.hdr.addr;
+      copy_win[grant_idx]    <= lck_out.req.win;
+      // A CAS carries the compare value in the first half of its operands
+      if (lck_out.req.kind == KIND_CAS) begin
+        case (lck_out.req.hdr.length)
+          10'd2: begin
+            copy_compare[grant_idx] <= 128'(lck_out.req.operand[31:0]);
+            copy_operand[grant_idx] <= 128'(lck_out.req.operand[63:32]);
+          end
+          10'd4: begin
+            copy_compare[grant_idx] <= 128'(lck_out.req.operand[63:0]);
+            copy_operand[grant_idx] <= 128'(lck_out.req.operand[127:64]);
+          end
+          default: begin
+            copy_compare[grant_idx] <= lck_out.req.operand[127:0];
+            copy_operand[grant_idx] <= lck_out.req.operand[255:128];
+          end
+        endcase
+      end else begin
+        copy_compare[grant_idx] <= '0;
+        copy_operand[grant_idx] <= (lck_out.req.hdr.length == 10'd1) ?
+            128'(lck_out.req.operand[31:0]) : 128'(lck_out.req.operand[63:0]);
+      end
+    end
+    // The old value starts at its dword within its 16-byte block, and the bytes
+    // above it are zero up to the end of that block
+    if (rw_atm_data_valid) begin
+      copy_old[LOCK_SEL_W'(rw_atm_data.lock_idx)] <= 128'(rw_atm_data.row >>
+          {copy_addr[LOCK_SEL_W'(rw_atm_data.lock_idx)][5:4], 7'b0}) >>
+          {copy_addr[LOCK_SEL_W'(rw_atm_data.lock_idx)][3:2], 5'b0};
+    end
+  end
+
+  always_comb begin
+    logic [LOCK_SEL_W-1:0] read_idx;
+    read_idx = LOCK_SEL_W'(atm_trk_rd.lck.lock_idx);
+    read_copy_ok = atm_trk_rd.lck.req.hdr.req_id == copy_req_id[read_idx] &&
+                   atm_trk_rd.lck.req.hdr.tag == copy_tag[read_idx] &&
+                   atm_trk_rd.lck.req.hdr.addr == copy_addr[read_idx] &&
+                   atm_trk_rd.lck.req.win == copy_win[read_idx];
+    alu_copy_ok = alu_req_id == copy_req_id[alu_idx] && alu_tag == copy_tag[alu_idx] &&
+                  alu_addr == copy_addr[alu_idx] && alu_win == copy_win[alu_idx] &&
+                  alu_operand == copy_operand[alu_idx] && alu_compare == copy_compare[alu_idx] &&
+                  alu_old == copy_old[alu_idx];
+  end
+
+  a_read_fields :
+  assert property (@(posedge clk) disable iff (!armed) atm_trk_rd_valid |-> read_copy_ok);
+  a_alu_fields :
+  assert property (@(posedge clk) disable iff (!armed) alu_valid |-> alu_copy_ok);
+
+  c_accept_beside_read :
+  cover property (@(posedge clk) disable iff (!armed) accept_beside_read);
+  c_data_beside_compute :
+  cover property (@(posedge clk) disable iff (!armed) data_beside_compute);
+  c_fetch_dropped :
+  cover property (@(posedge clk) disable iff (!armed) fetch_dropped);
+
   c_engine_write :
   cover property (@(posedge clk) disable iff (!armed) atm_oq_seq_take);
   c_both_release :
@@ -214,6 +302,19 @@ bind edy_np_path edy_atomic_chk #(
     .rw_atm_cpl_ready (rw_atm_cpl_ready),
     .atm_lck_valid    (lck_atm_valid),
     .rw_atm_data_valid(rw_atm_data_valid),
-    .rw_atm_data      (rw_atm_data)
+    .rw_atm_data      (rw_atm_data),
+    .alu_valid        (u_atm.alu_valid_q),
+    .alu_idx          (u_atm.alu_q.idx),
+    .alu_req_id       (u_atm.alu_q.entry.req_id),
+    .alu_tag          (u_atm.alu_q.entry.tag),
+    .alu_addr         (u_atm.alu_q.entry.addr),
+    .alu_win          (u_atm.alu_q.entry.win),
+    .alu_operand      (u_atm.alu_q.entry.operand),
+    .alu_compare      (u_atm.alu_q.entry.compare),
+    .alu_old          (u_atm.alu_q.old),
+    .accept_beside_read(lck_atm_valid && (u_atm.issue_any || u_atm.compute_any)),
+    .data_beside_compute(u_atm.data_valid_q && u_atm.compute_any),
+    .fetch_dropped    ((u_atm.issue_fetch_q && !u_atm.issue_load) ||
+                       (u_atm.compute_fetch_q && !u_atm.compute_load))
 );
 // verilator lint_on UNUSEDSIGNAL

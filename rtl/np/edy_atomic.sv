@@ -3,7 +3,9 @@
 // target through the tracker and computes, so as many run at once as there are locks.
 // Its posted write is numbered at the far egress and the lock released in one cycle,
 // and the atomic then waits in the completion queue until the write has left, so the
-// requester never sees an old value that the far node does not hold yet.
+// requester never sees an old value that the far node does not hold yet. The request
+// fields and old values of the entries sit in one-port RAMs, and only the state, age,
+// flags and the dword offset of each entry stay in flops.
 module edy_atomic
   import edy_pkg::*;
   import edy_np_pkg::*;
@@ -153,10 +155,9 @@ module edy_atomic
   // Per-entry state
 
   atm_state_e [    N_LOCK-1:0]            state_q;
-  atm_entry_t [    N_LOCK-1:0]            entry_q;
   logic       [    N_LOCK-1:0][AGE_W-1:0] age_q;
   logic       [    N_LOCK-1:0]            orphan_q;
-  logic       [    N_LOCK-1:0][    127:0] old_q;
+  logic       [    N_LOCK-1:0][      3:0] offset_q;
   logic       [    N_LOCK-1:0]            poisoned_q;
   logic       [    N_LOCK-1:0]            rel_pending_q;
 
@@ -178,11 +179,27 @@ module edy_atomic
 
   logic       [    N_LOCK-1:0]            busy;
 
+  // Entry reads in flight toward the read register and the ALU register
+  logic                                   issue_fetch;
+  logic                                   issue_fetch_q;
+  logic       [LOCK_SEL_W-1:0]            issue_fetch_idx_q;
+  logic                                   compute_fetch;
+  logic                                   compute_fetch_q;
+  logic       [LOCK_SEL_W-1:0]            compute_fetch_idx_q;
+  atm_entry_t                             entry_rdata;
+  logic       [           127:0]          old_rdata;
+  logic                                   read_valid_q;
+  logic                                   alu_valid_q;
+  logic                                   result_valid_q;
+
+  // An entry whose read is in flight is not read again
   always_comb begin
     for (int e = 0; e < N_LOCK; e++) begin
-      busy[e]            = (state_q[e] != ATM_IDLE);
-      issue_request[e]   = (state_q[e] == ATM_ISSUE);
-      compute_request[e] = (state_q[e] == ATM_DATA);
+      busy[e] = (state_q[e] != ATM_IDLE);
+      issue_request[e] = (state_q[e] == ATM_ISSUE) &&
+                         !(issue_fetch_q && issue_fetch_idx_q == LOCK_SEL_W'(e));
+      compute_request[e] = (state_q[e] == ATM_DATA) &&
+                           !(compute_fetch_q && compute_fetch_idx_q == LOCK_SEL_W'(e));
     end
   end
 
@@ -219,7 +236,7 @@ module edy_atomic
   always_comb begin
     logic [  5:2] offset;
     logic [127:0] block;
-    offset   = entry_q[data_idx].addr[5:2];
+    offset   = offset_q[data_idx];
     block    = data_q.row[128*offset[5:4]+:128];
     data_old = block >> {offset[3:2], 5'b0};
   end
@@ -257,7 +274,7 @@ module edy_atomic
           orphan_q[e] <= 1'b1;
         end
 
-        if (issue_load && issue_idx == index) begin
+        if (issue_load && issue_fetch_idx_q == index) begin
           state_q[e] <= ATM_READ;
         end
         if (data_valid_q && data_idx == index) begin
@@ -267,7 +284,7 @@ module edy_atomic
         if (trk_atm_end[e]) begin
           rel_pending_q[e] <= 1'b1;
         end
-        if (compute_load && compute_idx == index) begin
+        if (compute_load && compute_fetch_idx_q == index) begin
           state_q[e] <= ATM_BUSY;
         end
 
@@ -286,32 +303,79 @@ module edy_atomic
     end
   end
 
-  // Request fields and old values are data, written only with their state
+  // The offset picks the old value out of the read's row in the cycle the data
+  // arrives, when the entry RAM may be busy, so it stays in flops
   always_ff @(posedge clk) begin
     for (int e = 0; e < N_LOCK; e++) begin
       if (accept && accept_idx == LOCK_SEL_W'(e)) begin
-        entry_q[e] <= accept_entry;
-      end
-      if (data_valid_q && data_idx == LOCK_SEL_W'(e)) begin
-        old_q[e] <= data_old;
+        offset_q[e] <= accept_entry.addr[5:2];
       end
     end
   end
 
+  // Entry and old-value RAMs. The accept cannot wait, so it writes the entry RAM
+  // ahead of any read, and the arriving old value likewise writes the old-value
+  // RAM. A read goes out only in a cycle its RAM is not written, the ALU's read
+  // ahead of the tracker's. Each lands in its register in the next cycle if that
+  // register is free then, and is otherwise dropped and made again.
+  assign compute_fetch = compute_any && !accept && !data_valid_q && !(alu_valid_q && result_valid_q);
+  assign issue_fetch = issue_any && !accept && !compute_fetch && (!read_valid_q || trk_atm_rd_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_fetch_q       <= 1'b0;
+      issue_fetch_idx_q   <= '0;
+      compute_fetch_q     <= 1'b0;
+      compute_fetch_idx_q <= '0;
+    end else begin
+      issue_fetch_q   <= issue_fetch;
+      compute_fetch_q <= compute_fetch;
+      if (issue_fetch) begin
+        issue_fetch_idx_q <= issue_idx;
+      end
+      if (compute_fetch) begin
+        compute_fetch_idx_q <= compute_idx;
+      end
+    end
+  end
+
+  edy_ram_sp #(
+      .WIDTH($bits(atm_entry_t)),
+      .DEPTH(N_LOCK)
+  ) u_entry_ram (
+      .clk      (clk),
+      .ram_en   (accept || compute_fetch || issue_fetch),
+      .ram_we   (accept),
+      .ram_addr (accept ? accept_idx : (compute_fetch ? compute_idx : issue_idx)),
+      .ram_wdata(accept_entry),
+      .ram_rdata(entry_rdata)
+  );
+
+  edy_ram_sp #(
+      .WIDTH(128),
+      .DEPTH(N_LOCK)
+  ) u_old_ram (
+      .clk      (clk),
+      .ram_en   (data_valid_q || compute_fetch),
+      .ram_we   (data_valid_q),
+      .ram_addr (data_valid_q ? data_idx : compute_idx),
+      .ram_wdata(data_old),
+      .ram_rdata(old_rdata)
+  );
+
   // Reads toward the tracker
 
-  logic      read_valid_q;
   split_in_t read_q;
   split_in_t read_next;
 
-  assign issue_load = issue_any && (!read_valid_q || trk_atm_rd_ready);
+  assign issue_load = issue_fetch_q && (!read_valid_q || trk_atm_rd_ready);
 
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
     atm_entry_t source;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [2:0] dwords;
-    source                         = entry_q[issue_idx];
+    source                         = entry_rdata;
     dwords                         = size_dw(source.size);
     read_next                      = '0;
     read_next.lck.req.hdr.fmt      = (source.addr[63:32] != '0) ? FMT_4DW_NODATA : FMT_3DW_NODATA;
@@ -327,11 +391,11 @@ module edy_atomic
     read_next.lck.req.kind         = KIND_MRD;
     read_next.lck.req.dest         = DEST_CROSS;
     read_next.lck.req.win          = source.win;
-    read_next.lck.req.age          = age_q[issue_idx];
+    read_next.lck.req.age          = age_q[issue_fetch_idx_q];
     read_next.lck.locked           = 1'b1;
-    read_next.lck.lock_idx         = LOCK_IDX_W'(issue_idx);
+    read_next.lck.lock_idx         = LOCK_IDX_W'(issue_fetch_idx_q);
     read_next.engine               = 1'b1;
-    read_next.orphan               = orphan_q[issue_idx];
+    read_next.orphan               = orphan_q[issue_fetch_idx_q];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,7 +403,7 @@ module edy_atomic
       read_valid_q <= 1'b0;
       read_q       <= '0;
     end else if (!read_valid_q || trk_atm_rd_ready) begin
-      read_valid_q <= issue_any;
+      read_valid_q <= issue_fetch_q;
       read_q       <= read_next;
     end
   end
@@ -358,9 +422,7 @@ module edy_atomic
     logic [AGE_W-1:0]      age;
   } atm_stage_t;
 
-  logic               alu_valid_q;
   atm_stage_t         alu_q;
-  logic               result_valid_q;
   atm_stage_t         result_q;
   logic       [127:0] result_new_q;
   logic               result_write_q;
@@ -375,20 +437,20 @@ module edy_atomic
   logic               early_answer;
 
   assign alu_move     = alu_valid_q && (!result_valid_q || result_fire);
-  assign compute_load = compute_any && (!alu_valid_q || alu_move);
+  assign compute_load = compute_fetch_q && (!alu_valid_q || alu_move);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alu_valid_q <= 1'b0;
       alu_q       <= '0;
     end else if (!alu_valid_q || alu_move) begin
-      alu_valid_q    <= compute_any;
-      alu_q.idx      <= compute_idx;
-      alu_q.entry    <= entry_q[compute_idx];
-      alu_q.old      <= old_q[compute_idx];
-      alu_q.poisoned <= poisoned_q[compute_idx];
-      alu_q.orphan   <= orphan_q[compute_idx];
-      alu_q.age      <= age_q[compute_idx];
+      alu_valid_q    <= compute_fetch_q;
+      alu_q.idx      <= compute_fetch_idx_q;
+      alu_q.entry    <= entry_rdata;
+      alu_q.old      <= old_rdata;
+      alu_q.poisoned <= poisoned_q[compute_fetch_idx_q];
+      alu_q.orphan   <= orphan_q[compute_fetch_idx_q];
+      alu_q.age      <= age_q[compute_fetch_idx_q];
     end
   end
 

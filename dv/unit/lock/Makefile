@@ -1,9 +1,10 @@
-# Lock stage unit tests on Verilator, at the default entry count and both ends of its range
+# Lock stage unit tests on Verilator, at the default entry count and both ends of its range,
+# and the atomic engine's RAM tests on the request path with 64 lock entries
 
 REPO := $(abspath ../../..)
 include $(REPO)/tools/tools.mk
 BUILD_DIR ?= $(REPO)/build/unit/lock
-CONFIGS ?= lock32 lock8 lock64
+CONFIGS ?= lock32 lock8 lock64 atomic
 JOBS ?= 3
 # TESTS narrows every build to the tests named
 TESTS ?=
@@ -24,14 +25,23 @@ LOCKS_lock64 := 64
 
 .PHONY: all formal sim-test $(CONFIGS)
 
+empty :=
+
 # The builds are independent, so they run side by side
 all:
 	$(MAKE) --jobs=$(JOBS) --keep-going $(CONFIGS)
 
 # An old results file would let the simulator's makefile skip the run, so it goes first
-$(CONFIGS):
+$(filter-out atomic,$(CONFIGS)):
 	rm -f $(BUILD_DIR)/$@/results.xml
 	$(MAKE) -f $(CURDIR)/cocotb.mk LOCK_ENTRIES=$(LOCKS_$@) LOCK_TESTS='$(or $(TESTS),$(TESTS_$@))' \
+	  SIM_BUILD=$(BUILD_DIR)/$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results.xml
+	python3 $(REPO)/dv/unit/np_track/check_results.py $(BUILD_DIR)/$@/results.xml
+
+atomic:
+	rm -f $(BUILD_DIR)/$@/results.xml
+	$(MAKE) -f $(CURDIR)/atomic.mk NP_TAGS=32 LOCK_ENTRIES=64 \
+	  $(if $(TESTS),COCOTB_TEST_FILTER='$(subst $(empty) $(empty),|,$(strip $(TESTS)))') \
 	  SIM_BUILD=$(BUILD_DIR)/$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results.xml
 	python3 $(REPO)/dv/unit/np_track/check_results.py $(BUILD_DIR)/$@/results.xml
 
