@@ -111,7 +111,10 @@ may leave. It takes entry 2, say, and R2 is then blocked by entry 2 with an
 empty mask, so it leaves after A1's release.
 
 Each cycle the oldest slot that may leave is picked through a 32 by 32 age
-matrix. The pick is registered in the exit stage, which sends the slot's
+matrix. Whether a slot may leave, as a read and as an atomic with an entry,
+is registered from the state the slot will have in the next cycle, because
+the pick addresses the side queue's RAM (see below) and has to start at
+flops. The pick is registered in the exit stage, which sends the slot's
 request to the output buffer in the next cycle, writes its lock entry if it is
 an atomic, and frees the slot. A new pick is made in the cycle the exit stage
 sends, so parked requests leave at one per cycle. The exit stage has priority

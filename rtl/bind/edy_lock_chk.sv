@@ -39,6 +39,12 @@ module edy_lock_chk
     input logic    [           N_PARK-1:0]             slot_valid_q,
     input logic    [           N_PARK-1:0]             park_free_slot,
     input logic                                        park_beside_pick,
+    input logic    [           N_PARK-1:0][N_PARK-1:0] slot_wait_q,
+    input logic    [           N_PARK-1:0]             slot_blocked_q,
+    input logic    [           N_PARK-1:0]             slot_atomic_q,
+    input logic    [           N_PARK-1:0]             slot_free_exit,
+    input logic    [           N_PARK-1:0]             leave_read_q,
+    input logic    [           N_PARK-1:0]             leave_all_q,
     input logic    [ $clog2(N_PARK+1)-1:0]             park_count_q,
     input logic                                        exit_leave,
     input logic                                        exit_valid,
@@ -479,6 +485,23 @@ module edy_lock_chk
     exit_seen.age = '0;
   end
 
+  // The registered answers of which slots may leave are those of the slots
+  logic [N_PARK-1:0] leave_read;
+  logic [N_PARK-1:0] leave_all;
+
+  always_comb begin
+    for (int s = 0; s < N_PARK; s++) begin
+      leave_all[s] = slot_valid_q[s] &&
+                     (slot_free_exit[s] || (slot_wait_q[s] == '0 && !slot_blocked_q[s]));
+      leave_read[s] = slot_valid_q[s] &&
+                      (slot_free_exit[s] || (slot_wait_q[s] == '0 && !slot_blocked_q[s] &&
+                                             !slot_atomic_q[s]));
+    end
+  end
+
+  a_leave_exact :
+  assert property (@(posedge clk) disable iff (!armed)
+      leave_read_q == leave_read && leave_all_q == leave_all);
   a_exit_request :
   assert property (@(posedge clk) disable iff (!armed) exit_leave |-> exit_seen == exit_expected);
   a_exit_read :
@@ -521,6 +544,12 @@ bind edy_lock edy_lock_chk #(
     .slot_valid_q(u_park.slot_valid_q),
     .park_free_slot(u_park.park_free_slot),
     .park_beside_pick(park_push && u_park.pick && u_park.pick_allowed),
+    .slot_wait_q(u_park.slot_wait_q),
+    .slot_blocked_q(u_park.slot_blocked_q),
+    .slot_atomic_q(u_park.slot_atomic_q),
+    .slot_free_exit(u_park.slot_free_exit),
+    .leave_read_q(u_park.leave_read_q),
+    .leave_all_q(u_park.leave_all_q),
     .park_count_q(park_count_q),
     .exit_leave(exit_leave),
     .exit_valid(exit_valid),

@@ -185,7 +185,11 @@ module edy_lock_park
   logic    [N_PARK-1:0]                 slot_eligible_all;
   logic    [N_PARK-1:0]                 pick_read;
   logic    [N_PARK-1:0]                 pick_all;
-  logic    [N_PARK-1:0]                 slot_line_free;
+  logic    [N_PARK-1:0]                 slot_valid_next;
+  logic    [N_PARK-1:0]                 leave_read_next;
+  logic    [N_PARK-1:0]                 leave_all_next;
+  logic    [N_PARK-1:0]                 leave_read_q;
+  logic    [N_PARK-1:0]                 leave_all_q;
   logic    [N_PARK-1:0]                 pick_slot;
   logic                                 pick_allowed;
   logic                                 pick_any;
@@ -232,13 +236,38 @@ module edy_lock_park
   // left. An expired slot, or any slot while the far side is down, leaves
   // without a lock whatever its line. Whether an entry is left comes late,
   // so the pick is made both ways and park_entry_ok only selects.
+  //
+  // Both answers are registered from the state each slot will have in the
+  // next cycle, because the pick addresses the request RAM and must start at
+  // flops. The slot in the exit stage is masked where they are used.
   always_comb begin
     for (int i = 0; i < N_PARK; i++) begin
-      slot_line_free[i] = (slot_wait_q[i] == '0) && !slot_blocked_q[i];
-      slot_ready[i] = slot_valid_q[i] && !(exit_valid_q && exit_slot_q[i]);
-      slot_eligible_read[i] = slot_ready[i] &&
-                              (slot_free_exit[i] || (slot_line_free[i] && !slot_atomic_q[i]));
-      slot_eligible_all[i] = slot_ready[i] && (slot_free_exit[i] || slot_line_free[i]);
+      logic line_free;
+      logic atomic;
+      slot_valid_next[i] = (park_push && park_free_slot[i]) || (slot_valid_q[i] && !exit_gone[i]);
+      line_free = slot_valid_q[i] ? slot_line_free_next[i] :
+          ((park_push_wait == '0) && !park_push_blocked);
+      atomic = slot_valid_q[i] ? slot_atomic_q[i] : park_push_atomic;
+      leave_all_next[i] = slot_valid_next[i] && (slot_free_exit_next[i] || line_free);
+      leave_read_next[i] = slot_valid_next[i] && (slot_free_exit_next[i] || (line_free && !atomic));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leave_read_q <= '0;
+      leave_all_q  <= '0;
+    end else begin
+      leave_read_q <= leave_read_next;
+      leave_all_q  <= leave_all_next;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N_PARK; i++) begin
+      slot_ready[i] = !(exit_valid_q && exit_slot_q[i]);
+      slot_eligible_read[i] = slot_ready[i] && leave_read_q[i];
+      slot_eligible_all[i] = slot_ready[i] && leave_all_q[i];
     end
   end
 
