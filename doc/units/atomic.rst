@@ -221,3 +221,34 @@ Ports
    * - ``atm_trk_done``, ``atm_trk_done_win``
      - out
      - An atomic finished toward its requester, for the window's in-flight count
+
+Verification
+------------
+
+Besides its handshake and lock checks, the bound checker ``edy_atomic_chk`` keeps its own
+copy of every entry, taken from the lock stage's output when the engine accepts the atomic
+and from the row when the read data arrives. It asserts that every read toward the tracker
+carries the requester ID, tag, address and window of its entry, and that the ALU register
+holds the entry's fields, operands and old value, so a wrong word from either RAM is
+caught where it is used.
+
+The atomic tests of the read-path testbench (``make -C dv/unit/np_track atomics``) and the
+top-level atomics tests check the results against the far memory model. Two tests in
+``dv/unit/lock`` (``make -C dv/unit/lock atomic``, the request path with 32 tags and 64 lock
+entries, so both RAMs are macros) aim at the RAM ports. Each counts the cycles in which a
+collision happened and fails if there was none, and checks every old value and the far
+memory afterwards against the testbench's own AtomicOp model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``test_atomic_accept_beside_reads``
+     - three bursts of 40 emulated atomics of every operation and size on lines of their
+       own, failing CAS among them, so accepts write the entry RAM while earlier atomics
+       want to read it
+   * - ``test_atomic_data_beside_compute``
+     - 60 such atomics with fast read data and a far egress that takes a write in 30% of
+       the cycles, so data arrives beside the ALU's reads and reads are dropped and made
+       again
