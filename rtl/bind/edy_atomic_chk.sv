@@ -44,18 +44,18 @@ module edy_atomic_chk
     input atm_data_t rw_atm_data,
 
     // The engine's ALU register, read from its RAMs
-    input logic                  alu_valid,
+    input logic                      alu_valid,
     input logic [$clog2(N_LOCK)-1:0] alu_idx,
-    input logic [          15:0] alu_req_id,
-    input logic [     TAG_W-1:0] alu_tag,
-    input logic [          63:0] alu_addr,
-    input logic [ WIN_IDX_W-1:0] alu_win,
-    input logic [         127:0] alu_operand,
-    input logic [         127:0] alu_compare,
-    input logic [         127:0] alu_old,
-    input logic                  accept_beside_read,
-    input logic                  data_beside_compute,
-    input logic                  fetch_dropped
+    input logic [              15:0] alu_req_id,
+    input logic [         TAG_W-1:0] alu_tag,
+    input logic [              63:0] alu_addr,
+    input logic [     WIN_IDX_W-1:0] alu_win,
+    input logic [             127:0] alu_operand,
+    input logic [             127:0] alu_compare,
+    input logic [             127:0] alu_old,
+    input logic                      accept_beside_read,
+    input logic                      data_beside_compute,
+    input logic                      fetch_dropped
 );
 
   // Checks are armed by the first reset. Flops start from random values and
@@ -191,15 +191,15 @@ module edy_atomic_chk
 
   // What the engine reads back from its RAMs is what it took, kept here from the
   // lock stage's output and the read data
-  logic [N_LOCK-1:0][ 15:0]          copy_req_id;
-  logic [N_LOCK-1:0][TAG_W-1:0]      copy_tag;
-  logic [N_LOCK-1:0][ 63:0]          copy_addr;
-  logic [N_LOCK-1:0][WIN_IDX_W-1:0]  copy_win;
-  logic [N_LOCK-1:0][127:0]          copy_operand;
-  logic [N_LOCK-1:0][127:0]          copy_compare;
-  logic [N_LOCK-1:0][127:0]          copy_old;
-  logic                              read_copy_ok;
-  logic                              alu_copy_ok;
+  logic [N_LOCK-1:0][         15:0] copy_req_id;
+  logic [N_LOCK-1:0][    TAG_W-1:0] copy_tag;
+  logic [N_LOCK-1:0][         63:0] copy_addr;
+  logic [N_LOCK-1:0][WIN_IDX_W-1:0] copy_win;
+  logic [N_LOCK-1:0][        127:0] copy_operand;
+  logic [N_LOCK-1:0][        127:0] copy_compare;
+  logic [N_LOCK-1:0][        127:0] copy_old;
+  logic                             read_copy_ok;
+  logic                             alu_copy_ok;
 
   always_ff @(posedge clk) begin
     if (atm_lck_valid) begin
@@ -274,44 +274,44 @@ bind edy_np_path edy_atomic_chk #(
     .N_TAG (N_TAG),
     .N_LOCK(N_LOCK)
 ) u_edy_atomic_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .lck_out_valid    (lck_out_valid),
-    .lck_out          (lck_out),
-    .lck_out_ready    (lck_out_ready),
-    .rel_lck_valid    (rel_lck_valid),
-    .rel_lck_idx      (rel_lck_idx),
-    .err_trk_cpl_down (err_trk_cpl_down),
-    .err_trk_req_down (err_trk_req_down),
-    .tag_alloc_q      (u_trk.tag_alloc_q),
-    .tag_lock_q       (u_trk.tag_lock_q),
-    .tag_info_q       (u_trk.tag_info_q),
-    .engine_busy      (u_atm.busy),
-    .entry_age        (u_atm.age_q),
-    .result_age       (u_atm.result_q.age),
+    .clk(clk),
+    .rst_n(rst_n),
+    .lck_out_valid(lck_out_valid),
+    .lck_out(lck_out),
+    .lck_out_ready(lck_out_ready),
+    .rel_lck_valid(rel_lck_valid),
+    .rel_lck_idx(rel_lck_idx),
+    .err_trk_cpl_down(err_trk_cpl_down),
+    .err_trk_req_down(err_trk_req_down),
+    .tag_alloc_q(u_trk.tag_alloc_q),
+    .tag_lock_q(u_trk.tag_lock_q),
+    .tag_info_q(u_trk.tag_info_q),
+    .engine_busy(u_atm.busy),
+    .entry_age(u_atm.age_q),
+    .result_age(u_atm.result_q.age),
     .atm_tx_post_valid(atm_tx_post_valid),
-    .atm_tx_post_hdr  (atm_tx_post_hdr),
-    .atm_tx_post_row  (atm_tx_post_row),
+    .atm_tx_post_hdr(atm_tx_post_hdr),
+    .atm_tx_post_row(atm_tx_post_row),
     .tx_atm_post_ready(tx_atm_post_ready),
-    .atm_oq_seq_take  (atm_oq_seq_take),
-    .atm_trk_rd_valid (atm_trk_rd_valid),
-    .atm_trk_rd       (atm_trk_rd),
-    .trk_atm_rd_ready (trk_atm_rd_ready),
-    .atm_rw_cpl_valid (atm_rw_cpl_valid),
-    .atm_rw_cpl       (atm_rw_cpl),
-    .rw_atm_cpl_ready (rw_atm_cpl_ready),
-    .atm_lck_valid    (lck_atm_valid),
+    .atm_oq_seq_take(atm_oq_seq_take),
+    .atm_trk_rd_valid(atm_trk_rd_valid),
+    .atm_trk_rd(atm_trk_rd),
+    .trk_atm_rd_ready(trk_atm_rd_ready),
+    .atm_rw_cpl_valid(atm_rw_cpl_valid),
+    .atm_rw_cpl(atm_rw_cpl),
+    .rw_atm_cpl_ready(rw_atm_cpl_ready),
+    .atm_lck_valid(lck_atm_valid),
     .rw_atm_data_valid(rw_atm_data_valid),
-    .rw_atm_data      (rw_atm_data),
-    .alu_valid        (u_atm.alu_valid_q),
-    .alu_idx          (u_atm.alu_q.idx),
-    .alu_req_id       (u_atm.alu_q.entry.req_id),
-    .alu_tag          (u_atm.alu_q.entry.tag),
-    .alu_addr         (u_atm.alu_q.entry.addr),
-    .alu_win          (u_atm.alu_q.entry.win),
-    .alu_operand      (u_atm.alu_q.entry.operand),
-    .alu_compare      (u_atm.alu_q.entry.compare),
-    .alu_old          (u_atm.alu_q.old),
+    .rw_atm_data(rw_atm_data),
+    .alu_valid(u_atm.alu_valid_q),
+    .alu_idx(u_atm.alu_q.idx),
+    .alu_req_id(u_atm.alu_q.entry.req_id),
+    .alu_tag(u_atm.alu_q.entry.tag),
+    .alu_addr(u_atm.alu_q.entry.addr),
+    .alu_win(u_atm.alu_q.entry.win),
+    .alu_operand(u_atm.alu_q.entry.operand),
+    .alu_compare(u_atm.alu_q.entry.compare),
+    .alu_old(u_atm.alu_q.old),
     .accept_beside_read(lck_atm_valid && (u_atm.issue_any || u_atm.compute_any)),
     .data_beside_compute(u_atm.data_valid_q && u_atm.compute_any),
     .fetch_dropped    ((u_atm.issue_fetch_q && !u_atm.issue_load) ||

@@ -187,7 +187,7 @@ module edy_atomic
   logic                                   compute_fetch_q;
   logic       [LOCK_SEL_W-1:0]            compute_fetch_idx_q;
   atm_entry_t                             entry_rdata;
-  logic       [           127:0]          old_rdata;
+  logic       [         127:0]            old_rdata;
   logic                                   read_valid_q;
   logic                                   alu_valid_q;
   logic                                   result_valid_q;

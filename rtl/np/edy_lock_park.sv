@@ -165,46 +165,46 @@ module edy_lock_park
   endfunction
 
   // Slot state
-  logic    [N_PARK-1:0]                 slot_valid_q;
-  logic    [N_PARK-1:0][    LINE_W-1:0] slot_line_q;
-  logic    [N_PARK-1:0][     AGE_W-1:0] slot_age_q;
-  logic    [N_PARK-1:0]                 slot_atomic_q;
-  logic    [N_PARK-1:0][    N_PARK-1:0] slot_wait_q;
-  logic    [N_PARK-1:0]                 slot_blocked_q;
-  logic    [N_PARK-1:0][LOCK_IDX_W-1:0] slot_lock_q;
-  logic    [N_PARK-1:0]                 slot_orphan_q;
+  logic [N_PARK-1:0]                 slot_valid_q;
+  logic [N_PARK-1:0][    LINE_W-1:0] slot_line_q;
+  logic [N_PARK-1:0][     AGE_W-1:0] slot_age_q;
+  logic [N_PARK-1:0]                 slot_atomic_q;
+  logic [N_PARK-1:0][    N_PARK-1:0] slot_wait_q;
+  logic [N_PARK-1:0]                 slot_blocked_q;
+  logic [N_PARK-1:0][LOCK_IDX_W-1:0] slot_lock_q;
+  logic [N_PARK-1:0]                 slot_orphan_q;
   // older_q[i][j]: slot j parked before slot i
-  logic    [N_PARK-1:0][    N_PARK-1:0] older_q;
+  logic [N_PARK-1:0][    N_PARK-1:0] older_q;
 
-  logic    [N_PARK-1:0][     AGE_W-1:0] slot_age_next;
-  logic    [N_PARK-1:0]                 slot_free_exit;
-  logic    [N_PARK-1:0]                 slot_free_exit_next;
-  logic    [N_PARK-1:0]                 slot_line_free_next;
-  logic    [N_PARK-1:0]                 slot_ready;
-  logic    [N_PARK-1:0]                 slot_eligible_read;
-  logic    [N_PARK-1:0]                 slot_eligible_all;
-  logic    [N_PARK-1:0]                 pick_read;
-  logic    [N_PARK-1:0]                 pick_all;
-  logic    [N_PARK-1:0]                 slot_valid_next;
-  logic    [N_PARK-1:0]                 leave_read_next;
-  logic    [N_PARK-1:0]                 leave_all_next;
-  logic    [N_PARK-1:0]                 leave_read_q;
-  logic    [N_PARK-1:0]                 leave_all_q;
-  logic    [N_PARK-1:0]                 pick_slot;
-  logic                                 pick_allowed;
-  logic                                 pick_any;
-  logic                                 wants_entry_q;
-  logic                                 pick;
-  logic                                 pick_grant;
-  logic    [N_PARK-1:0]                 exit_gone;
-  logic    [N_PARK-1:0]                 exit_waiters;
-  logic    [N_PARK-1:0]                 slot_released;
-  logic    [       1:0]                 rel_valid_q;
-  logic    [       1:0][LOCK_IDX_W-1:0] rel_idx_q;
+  logic [N_PARK-1:0][     AGE_W-1:0] slot_age_next;
+  logic [N_PARK-1:0]                 slot_free_exit;
+  logic [N_PARK-1:0]                 slot_free_exit_next;
+  logic [N_PARK-1:0]                 slot_line_free_next;
+  logic [N_PARK-1:0]                 slot_ready;
+  logic [N_PARK-1:0]                 slot_eligible_read;
+  logic [N_PARK-1:0]                 slot_eligible_all;
+  logic [N_PARK-1:0]                 pick_read;
+  logic [N_PARK-1:0]                 pick_all;
+  logic [N_PARK-1:0]                 slot_valid_next;
+  logic [N_PARK-1:0]                 leave_read_next;
+  logic [N_PARK-1:0]                 leave_all_next;
+  logic [N_PARK-1:0]                 leave_read_q;
+  logic [N_PARK-1:0]                 leave_all_q;
+  logic [N_PARK-1:0]                 pick_slot;
+  logic                              pick_allowed;
+  logic                              pick_any;
+  logic                              wants_entry_q;
+  logic                              pick;
+  logic                              pick_grant;
+  logic [N_PARK-1:0]                 exit_gone;
+  logic [N_PARK-1:0]                 exit_waiters;
+  logic [N_PARK-1:0]                 slot_released;
+  logic [       1:0]                 rel_valid_q;
+  logic [       1:0][LOCK_IDX_W-1:0] rel_idx_q;
 
-  logic                                 exit_valid_q;
-  logic    [N_PARK-1:0]                 exit_slot_q;
-  logic                                 exit_grant_q;
+  logic                              exit_valid_q;
+  logic [N_PARK-1:0]                 exit_slot_q;
+  logic                              exit_grant_q;
 
   function automatic logic [AGE_W-1:0] age_step(input logic [AGE_W-1:0] age, input logic tick);
     return (tick && (age != AGE_EXPIRED)) ? age + 1'b1 : age;
@@ -213,8 +213,7 @@ module edy_lock_park
   // Line compare of the probe against every slot
   always_comb begin
     for (int i = 0; i < N_PARK; i++) begin
-      park_probe_match[i] = slot_valid_q[i] &&
-                            (slot_line_q[i] == park_probe_line);
+      park_probe_match[i] = slot_valid_q[i] && (slot_line_q[i] == park_probe_line);
     end
   end
 
