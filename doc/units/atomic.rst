@@ -252,3 +252,27 @@ memory afterwards against the testbench's own AtomicOp model.
      - 60 such atomics with fast read data and a far egress that takes a write in 30% of
        the cycles, so data arrives beside the ALU's reads and reads are dropped and made
        again
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measure
+     - Result
+   * - RAM tests in ``dv/unit/lock`` (``make -C dv/unit/lock atomic``)
+     - 2 of 2 pass
+   * - synthesis of ``edy_atomic`` alone, 32 entries, slow corner, worst slack with ideal
+       clocks before repair (``make synth SYNTH_TOP=edy_atomic``)
+     - -136 ps (42,000 cells, 13,470 flops, entry RAM in two 64 by 256 macros), +5 ps by
+       the layout estimate
+   * - the same before the entries moved into RAM
+     - -9 ps (74,200 cells, 24,690 flops), +19 ps by the layout estimate
+
+The worst path after the move runs from the result register's address bits through the
+row shift to the ``atm_tx_post_row`` output, logic that the move did not change, so we
+take the difference in slack for the spread between runs rather than a result of the
+move. The engine's ALU register is the longest internal path. In unit synthesis of the
+request path it missed by 23 to 138 ps in four runs with the same ALU logic.

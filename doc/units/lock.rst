@@ -148,8 +148,9 @@ compared or updated at every slot in every cycle stays in flops.
      - RAM, 380 bits by 32 words
      - read once, by the exit stage
 
-The side queue thus takes 12,160 bits out of flops in each lock stage. The wrapper builds it from macros, because it is larger
-than 4,096 bits at every entry count.
+The side queue thus takes 12,160 bits out of flops in each lock stage. The
+RAM is larger than 4,096 bits, so the wrapper builds it from macros at every
+entry count.
 
 A park writes the word of its slot. In every other cycle in which the exit
 stage will hold a request, the RAM reads that request's slot, which is the
@@ -411,19 +412,20 @@ Results
    * - Measure
      - Result
    * - unit tests at 8, 32 and 64 entries
-     - 16 of 16 pass in each build
+     - 17 of 17 pass in each build
    * - far side down with 35 requests inside and 20 arriving, last one out
      - 60 cycles after ``err_lck_far_down`` rose
    * - synthesis of ``edy_lock`` alone, 32 entries, slow corner, worst slack with
-       ideal clocks before repair
-     - +57 ps (71,100 cells, 21,300 flops), +6 ps by the layout estimate
-   * - the same with 64 entries
-     - -222 ps (82,100 cells, 23,300 flops), +42 ps by the layout estimate
+       ideal clocks before repair (``make synth SYNTH_TOP=edy_lock``)
+     - +6 ps (36,200 cells, 9,230 flops, side queue in two 64 by 256 macros),
+       +9 ps by the layout estimate
+   * - the same with 64 entries (``SYNTH_PARAMS='N_LOCK=64'``)
+     - -43 ps (45,500 cells, 11,250 flops), +4 ps by the layout estimate
 
 Runs of nearly the same logic differ by up to 300 ps before repair, mostly
-through the high fan-out of a few flops. The stage without the orphan flags
-gave +92 ps and +8 ps at 64 entries in the same flow, and its worst path ran
-into the flag of a parked atomic that waits for an entry. With the flags the
-worst paths at 64 entries run from the decision stage's ring pointer through
-the grant into the lock pick and spare registers, logic that the flags do not
-touch.
+through the high fan-out of a few flops. Before the side queue moved into RAM
+the same flow gave +57 ps with 21,300 flops at 32 entries and -222 ps with
+23,300 flops at 64. The worst path now ends at the address of the side
+queue's RAM. At 64 entries it runs from the slot valid bits through the
+choice of the lowest free slot, which a park writes, and registering that
+choice from the next state of the valid bits would take it off the path.

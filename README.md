@@ -249,6 +249,17 @@ Each line gives the issue and its reason.
   attempts were made on the ordering queue and the egress, and two on the
   other units. Every unit laid out meets setup after the layout's repair
   (`make pnr`), but the whole design has not been laid out.
+- Unit synthesis of the request path with 32 tags and 8 lock entries
+  (`make synth SYNTH_TOP=edy_np_path SYNTH_PARAMS='N_TAG=32 N_LOCK=8'`) gave
+  -180 ps with ideal clocks before the side queue and the atomic engine's
+  entries moved into RAM and -412 ps after, and the layout estimate met the
+  clock by 9 and 8 ps. Both worst paths run from the rewriter into the
+  tracker, which the move did not touch, so we read the difference as the
+  spread between runs. The atomic engine's ALU register missed by 23 to 138 ps
+  in four runs with the same ALU logic. One attempt on it, a second ALU fixed
+  to a 64-bit FetchAdd so that no size or operation select follows the adder,
+  gave -138 ps and was not kept. The 32-bit add alone takes about a stage at
+  this clock, so the add has to be split over two cycles to close the path.
 - The layouts of the ordering queue (-9 ps), the request path (-63 ps) and
   the synchronization memory (-65 ps) miss hold, on paths from unit inputs. Their clock
   trees are up to 500 ps deep because of the RAM macros, and the virtual clock
@@ -259,11 +270,13 @@ Each line gives the issue and its reason.
 - The synthesized netlist of the top level has not been simulated, neither
   with a top-level test nor from X on the simulator of `tools/`, which a
   release needs.
-- The design is large: 1,301,374 cells and 327,929 registers in synthesis.
-  The request paths keep 161,895 of the registers, most of them the atomic
-  engine's per-entry state, the tracker's per-tag state and the parked
-  requests of the side queue with their operands. The tracker keeps the
-  requester fields of its records in RAM.
+- The design is large: 1,301,374 cells and 327,929 registers in synthesis,
+  161,895 of them in the request paths. That run predates moving the parked
+  requests of the side queue and the atomic engine's request fields and old
+  values into RAM, which took one request path with 32 tags and 8 lock
+  entries from 45,781 to 34,898 registers in unit synthesis. The whole design
+  has not been synthesized since. The tracker keeps the requester fields of
+  its records in RAM.
 - `test_random_long` fails: a write toward host A that was open when link A
   dropped ends without nullify later than the interface specification allows.
   Its cause has not been analysed (`dv/known_failures.txt`).
