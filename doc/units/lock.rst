@@ -317,6 +317,8 @@ inside. The bound checker ``edy_lock_chk`` asserts that:
 * the request that the exit stage sends is the one that parked in its slot,
   field by field except the age, against a copy the checker keeps per slot,
   and the exit stage sends only after the read of its slot,
+* the registered answers of which slots may leave equal those of the slots'
+  current wait masks, blocked flags, kinds and expiry,
 * a request leaves marked as an orphan exactly when it entered the crossing
   queue in or before a cycle with the requester down, or was inside the stage
   in such a cycle. The checker numbers the requests as they enter the queue
