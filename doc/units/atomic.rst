@@ -80,6 +80,50 @@ atomics run at once as there are lock entries. An entry goes through these state
      - free
      - the lock stage grants the entry again
 
+Entries in RAM
+~~~~~~~~~~~~~~
+
+Each entry's request fields and old value are read at one index at a time, by the
+read toward the tracker and by the ALU, so they sit in two one-port RAMs behind
+``edy_ram_sp``, indexed by the lock entry. What the pickers and the age tick look at in
+every entry and every cycle stays in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Kept in
+     - Why
+   * - state, age, orphan, poison and pending-release flags
+     - flops
+     - read or counted at every entry in every cycle
+   * - dword offset (address bits 5 to 2)
+     - flops, 4 bits per entry
+     - picks the old value out of the row in the cycle the data arrives, when the
+       entry RAM may be busy with an accept
+   * - requester ID, tag, TC, attributes, address, operation, size, window, operand
+       and compare value (359 bits)
+     - entry RAM
+     - read once for the tracker's read and once for the ALU
+   * - old value (128 bits)
+     - old-value RAM
+     - written when the data arrives, read once for the ALU
+
+The wrapper keeps an array of up to 4,096 bits in flops, so with 8 entries both RAMs
+are flops, with 32 entries the entry RAM is built from macros and the old-value RAM
+(exactly 4,096 bits) stays in flops, and with 64 entries both are macros.
+
+Neither the accept nor the arriving data can wait, so each writes its RAM ahead of any
+read in its cycle. A read is made only in a cycle its RAM is not written, and the ALU's
+read goes ahead of the read for the tracker, because the ALU frees entries. The ALU reads
+both RAMs in the same cycle. The data of a read lands in the read register or the ALU
+register in the next cycle if that register is free then, and is otherwise dropped and
+the entry read again later. An entry whose read is in flight is not picked again. The
+ALU reads only while the ALU register or the result register is free, so a stalled
+egress does not take every cycle of the entry RAM from the tracker's reads. Compared
+with flops, the read toward the tracker and the ALU each take one more cycle, and a
+collision costs the read one more.
+
 The read is a memory read of the operand size at the translated address, with the
 requester's ID and tag in its record, the request's TC, attributes and age, and a flag
 that marks it as the engine's. It enters the splitter ahead of the lock stage's requests,
@@ -177,3 +221,58 @@ Ports
    * - ``atm_trk_done``, ``atm_trk_done_win``
      - out
      - An atomic finished toward its requester, for the window's in-flight count
+
+Verification
+------------
+
+Besides its handshake and lock checks, the bound checker ``edy_atomic_chk`` keeps its own
+copy of every entry, taken from the lock stage's output when the engine accepts the atomic
+and from the row when the read data arrives. It asserts that every read toward the tracker
+carries the requester ID, tag, address and window of its entry, and that the ALU register
+holds the entry's fields, operands and old value, so a wrong word from either RAM is
+caught where it is used.
+
+The atomic tests of the read-path testbench (``make -C dv/unit/np_track atomics``) and the
+top-level atomics tests check the results against the far memory model. Two tests in
+``dv/unit/lock`` (``make -C dv/unit/lock atomic``, the request path with 32 tags and 64 lock
+entries, so both RAMs are macros) aim at the RAM ports. Each counts the cycles in which a
+collision happened and fails if there was none, and checks every old value and the far
+memory afterwards against the testbench's own AtomicOp model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``test_atomic_accept_beside_reads``
+     - three bursts of 40 emulated atomics of every operation and size on lines of their
+       own, failing CAS among them, so accepts write the entry RAM while earlier atomics
+       want to read it
+   * - ``test_atomic_data_beside_compute``
+     - 60 such atomics with fast read data and a far egress that takes a write in 30% of
+       the cycles, so data arrives beside the ALU's reads and reads are dropped and made
+       again
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Measure
+     - Result
+   * - RAM tests in ``dv/unit/lock`` (``make -C dv/unit/lock atomic``)
+     - 2 of 2 pass
+   * - synthesis of ``edy_atomic`` alone, 32 entries, slow corner, worst slack with ideal
+       clocks before repair (``make synth SYNTH_TOP=edy_atomic``)
+     - -136 ps (42,000 cells, 13,470 flops, entry RAM in two 64 by 256 macros), +5 ps by
+       the layout estimate
+   * - the same before the entries moved into RAM
+     - -9 ps (74,200 cells, 24,690 flops), +19 ps by the layout estimate
+
+The worst path after the move runs from the result register's address bits through the
+row shift to the ``atm_tx_post_row`` output, logic that the move did not change, so we
+take the difference in slack for the spread between runs rather than a result of the
+move. The engine's ALU register is the longest internal path. In unit synthesis of the
+request path it missed by 23 to 138 ps in four runs with the same ALU logic.

@@ -111,7 +111,10 @@ may leave. It takes entry 2, say, and R2 is then blocked by entry 2 with an
 empty mask, so it leaves after A1's release.
 
 Each cycle the oldest slot that may leave is picked through a 32 by 32 age
-matrix. The pick is registered in the exit stage, which sends the slot's
+matrix. Whether a slot may leave, as a read and as an atomic with an entry,
+is registered from the state the slot will have in the next cycle, because
+the pick addresses the side queue's RAM (see below) and has to start at
+flops. The pick is registered in the exit stage, which sends the slot's
 request to the output buffer in the next cycle, writes its lock entry if it is
 an atomic, and frees the slot. A new pick is made in the cycle the exit stage
 sends, so parked requests leave at one per cycle. The exit stage has priority
@@ -119,6 +122,46 @@ over the decision stage for the output, so parked requests leave ahead of
 new ones. A request may still leave the decision stage in the cycle a parked
 request of another line is picked, and the pick then counts that grant when
 it asks for an entry.
+
+Parked requests in RAM
+~~~~~~~~~~~~~~~~~~~~~~
+
+A parked request is only read back once, when it leaves, so most of it sits
+in a one-port RAM behind ``edy_ram_sp``, one word per slot. Only what is
+compared or updated at every slot in every cycle stays in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Kept in
+     - Why
+   * - line (``hdr.addr[63:6]``)
+     - flops, 58 bits per slot
+     - compared with the head of the input ring in every cycle, and written
+       into the lock table by an exit-stage grant
+   * - age, valid, atomic, wait mask, blocked flag and entry, orphan flag, age matrix
+     - flops
+     - counted, cleared or compared at every slot in every cycle
+   * - rest of the header, the lower address bits, kind, destination, window,
+       lookup fields and the 256-bit operand
+     - RAM, 380 bits by 32 words
+     - read once, by the exit stage
+
+The side queue thus takes 12,160 bits out of flops in each lock stage. The
+RAM is larger than 4,096 bits, so the wrapper builds it from macros at every
+entry count.
+
+A park writes the word of its slot. In every other cycle in which the exit
+stage will hold a request, the RAM reads that request's slot, which is the
+new pick or the slot the exit stage keeps while the output buffer is full.
+The exit stage may send only in a cycle after such a read (``exit_ready``),
+because read data of the RAM is valid for one cycle only. The decision
+stage parks only while the exit stage is empty, so a park and a read meet
+only when a park and a new pick fall in the same cycle. The park is written
+and the pick is read in the next cycle, and that parked request leaves a
+cycle later than it would have. Nothing else changes, because the exit
+stage already waits whenever the output buffer is full.
 
 Every grant is checked against the entries left. A parked atomic is picked
 only when an entry is left after any grant of the decision stage or the exit
@@ -271,6 +314,11 @@ inside. The bound checker ``edy_lock_chk`` asserts that:
   entry,
 * the output is held until taken, and ready is low in the first cycle after
   reset and while the ring is full,
+* the request that the exit stage sends is the one that parked in its slot,
+  field by field except the age, against a copy the checker keeps per slot,
+  and the exit stage sends only after the read of its slot,
+* the registered answers of which slots may leave equal those of the slots'
+  current wait masks, blocked flags, kinds and expiry,
 * a request leaves marked as an orphan exactly when it entered the crossing
   queue in or before a cycle with the requester down, or was inside the stage
   in such a cycle. The checker numbers the requests as they enter the queue
@@ -332,6 +380,10 @@ cycles ahead, up to two per cycle.
        head: A1 takes the entry that A0 frees, at five offsets
    * - ``test_expiry_while_parked``
      - parked requests expire behind a held atomic
+   * - ``test_park_beside_leave``
+     - reads parked behind a held atomic are freed at four offsets while
+       requests of another held line park, so a park and a pick fall in one
+       cycle and the pick leaves a cycle late
    * - ``test_far_down_full_side_queue``
      - far side down with a full side queue, held entries and arriving traffic
    * - ``test_requester_down_orphans``
@@ -362,19 +414,20 @@ Results
    * - Measure
      - Result
    * - unit tests at 8, 32 and 64 entries
-     - 16 of 16 pass in each build
+     - 17 of 17 pass in each build
    * - far side down with 35 requests inside and 20 arriving, last one out
      - 60 cycles after ``err_lck_far_down`` rose
    * - synthesis of ``edy_lock`` alone, 32 entries, slow corner, worst slack with
-       ideal clocks before repair
-     - +57 ps (71,100 cells, 21,300 flops), +6 ps by the layout estimate
-   * - the same with 64 entries
-     - -222 ps (82,100 cells, 23,300 flops), +42 ps by the layout estimate
+       ideal clocks before repair (``make synth SYNTH_TOP=edy_lock``)
+     - +6 ps (36,200 cells, 9,230 flops, side queue in two 64 by 256 macros),
+       +9 ps by the layout estimate
+   * - the same with 64 entries (``SYNTH_PARAMS='N_LOCK=64'``)
+     - -43 ps (45,500 cells, 11,250 flops), +4 ps by the layout estimate
 
 Runs of nearly the same logic differ by up to 300 ps before repair, mostly
-through the high fan-out of a few flops. The stage without the orphan flags
-gave +92 ps and +8 ps at 64 entries in the same flow, and its worst path ran
-into the flag of a parked atomic that waits for an entry. With the flags the
-worst paths at 64 entries run from the decision stage's ring pointer through
-the grant into the lock pick and spare registers, logic that the flags do not
-touch.
+through the high fan-out of a few flops. Before the side queue moved into RAM
+the same flow gave +57 ps with 21,300 flops at 32 entries and -222 ps with
+23,300 flops at 64. The worst path now ends at the address of the side
+queue's RAM. At 64 entries it runs from the slot valid bits through the
+choice of the lowest free slot, which a park writes, and registering that
+choice from the next state of the valid bits would take it off the path.
