@@ -5,7 +5,9 @@
 // FIFO. Pushed entries stay invisible until published, and a discard
 // drops every unpublished entry before this cycle's pushes. When the reader
 // has caught up, entries published in the cycle they are pushed also go
-// straight into the output FIFO and skip the RAM read.
+// straight into the output FIFO and skip the RAM read. With LATE_POP the
+// pops only enter a register and are applied in the next cycle, while the
+// outputs already skip the entries they took.
 module edy_bank_queue #(
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 64,
@@ -13,6 +15,7 @@ module edy_bank_queue #(
     parameter int unsigned N_READ = 1,
     parameter int unsigned OUT_DEPTH = 4,
     parameter int unsigned SIDE_W = 1,
+    parameter bit LATE_POP = 1'b0,
     localparam int unsigned PTR_W = $clog2(DEPTH),
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -72,6 +75,7 @@ module edy_bank_queue #(
   logic [      PTR_W-1:0]                  publish_ptr_q;
   logic [      PTR_W-1:0]                  read_ptr_q;
   logic [      PTR_W-1:0]                  head_ptr_q;
+  logic [    COUNT_W-1:0]                  count_stored_q;
   logic [    COUNT_W-1:0]                  count_q;
   logic [    COUNT_W-1:0]                  unpublished_q;
   logic [    COUNT_W-1:0]                  unread_q;
@@ -80,10 +84,13 @@ module edy_bank_queue #(
   logic [    COUNT_W-1:0]                  push_count;
   logic [    COUNT_W-1:0]                  discard_count;
   logic [    COUNT_W-1:0]                  pop_count;
+  logic [    COUNT_W-1:0]                  pop_late_q;
+  logic [    COUNT_W-1:0]                  pop_apply;
+  logic [OUT_COUNT_W-1:0]                  pop_skip;
   logic [    N_WRITE-1:0][      PTR_W-1:0] push_pos;
   logic [       N_READ:0][    COUNT_W-1:0] unread_after;
   logic [     N_PICK-1:0][      PTR_W-1:0] read_ptr_after;
-  logic [       N_READ:0][      PTR_W-1:0] head_ptr_after;
+  logic [            3:0][      PTR_W-1:0] head_ptr_after;
   logic [    COUNT_W-1:0]                  unread_next;
   logic [      PTR_W-1:0]                  read_ptr_next;
   logic [      PTR_W-1:0]                  write_ptr_next;
@@ -94,7 +101,7 @@ module edy_bank_queue #(
   logic [     N_BANK-1:0][BANK_ADDR_W-1:0] bank_write_addr;
   logic [     N_BANK-1:0][      WIDTH-1:0] bank_wdata;
 
-  logic [OUT_COUNT_W-1:0]                  out_room;
+  logic [     N_READ-1:0]                  out_room;
   logic [     N_READ-1:0]                  read_issue;
   logic                                    issue_chain;
   logic [     N_PICK-1:0][     N_READ-1:0] issue_by_pushes;
@@ -146,11 +153,44 @@ module edy_bank_queue #(
     end
   end
 
+  // Late pops. The stored output FIFO and counts still hold the entries
+  // popped in the cycle before, and pop_skip steps over them.
+  if (LATE_POP) begin : g_late_pop
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pop_late_q <= '0;
+      end else begin
+        pop_late_q <= pop_count;
+      end
+    end
+    assign pop_apply = pop_late_q;
+    assign pop_skip  = OUT_COUNT_W'(pop_late_q);
+  end else begin : g_pop
+    assign pop_late_q = '0;
+    assign pop_apply  = pop_count;
+    assign pop_skip   = '0;
+  end
+
+  assign count_q = count_stored_q - COUNT_W'(pop_skip);
+
   // Bypass when nothing older waits anywhere
   assign inflight_count = OUT_COUNT_W'($countones(inflight_q));
+  // Whether a publish of each size fits the output FIFO comes from the
+  // registers, so the late publish only picks one
+  logic [OUT_DEPTH:1] bypass_fits;
+  logic               bypass_room;
+
+  always_comb begin
+    bypass_room = 1'b0;
+    for (int p = 1; p <= OUT_DEPTH; p++) begin
+      bypass_fits[p] = (OUT_COUNT_W + 1)'(out_count_q) + (OUT_COUNT_W + 1)'(p) <=
+          (OUT_COUNT_W + 1)'(OUT_DEPTH) + (OUT_COUNT_W + 1)'(pop_skip);
+      if (queue_publish == COUNT_W'(p)) bypass_room = bypass_fits[p];
+    end
+  end
+
   assign bypass = (unread_q == '0) && (unpublished_q == discard_count) &&
-      (inflight_q == '0) && (queue_publish != '0) &&
-      ({1'b0, queue_publish} <= (COUNT_W + 1)'(OUT_DEPTH - int'(out_count_q)));
+      (inflight_q == '0) && bypass_room;
 
   always_comb begin
     for (int i = 0; i < N_WRITE; i++) begin
@@ -193,7 +233,20 @@ module edy_bank_queue #(
   end
 
   // Read prefetch into free banks
-  assign out_room = OUT_COUNT_W'(OUT_DEPTH) - out_count_q - inflight_count;
+  // Room for read j, worked out from the registers for every late pop count,
+  // which then picks one
+  always_comb begin
+    out_room = '0;
+    for (int k = 0; k <= N_READ; k++) begin
+      for (int j = 0; j < N_READ; j++) begin
+        if (pop_skip == OUT_COUNT_W'(k) &&
+            (OUT_COUNT_W + 1)'(out_count_q) + (OUT_COUNT_W + 1)'(inflight_count) +
+            (OUT_COUNT_W + 1)'(j) < (OUT_COUNT_W + 1)'(OUT_DEPTH + k)) begin
+          out_room[j] = 1'b1;
+        end
+      end
+    end
+  end
 
   // Read issue for every count of this cycle's pushes, which fill lanes from
   // lane 0, so the late push count only picks one
@@ -210,7 +263,7 @@ module edy_bank_queue #(
       issue_chain = 1'b1;
       for (int j = 0; j < N_READ; j++) begin
         issue_by_pushes[c][j] = issue_chain && (COUNT_W'(j) < unread_q) &&
-            (OUT_COUNT_W'(j) < out_room) && !bank_busy[read_pos[j][1:0]];
+            out_room[j] && !bank_busy[read_pos[j][1:0]];
         issue_chain = issue_by_pushes[c][j];
       end
     end
@@ -392,7 +445,7 @@ module edy_bank_queue #(
     end
   end
 
-  assign pop_pick = POP_W'(pop_count);
+  assign pop_pick = POP_W'(pop_apply);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -401,24 +454,44 @@ module edy_bank_queue #(
       out_count_q <= '0;
     end else begin
       out_write_q <= out_write_after[fill_count];
-      out_read_q  <= out_add(out_read_q, OUT_COUNT_W'(pop_count));
+      out_read_q  <= out_add(out_read_q, OUT_COUNT_W'(pop_apply));
       out_count_q <= out_count_after[fill_count][pop_pick];
     end
   end
 
-  // Output entries as AND-OR muxes, because OUT_DEPTH need not be a power of two
+  // Output entries as AND-OR muxes, because OUT_DEPTH need not be a power of
+  // two. Every front position that a late pop can leave at the head is
+  // selected from the registers, and the late pop count picks among them.
+  localparam int unsigned N_FRONT = LATE_POP ? 2 * N_READ : N_READ;
+
+  logic [N_FRONT-1:0]             front_valid;
+  logic [N_FRONT-1:0][ WIDTH-1:0] front_data;
+  logic [N_FRONT-1:0][SIDE_W-1:0] front_side;
+
   always_comb begin
+    for (int o = 0; o < N_FRONT; o++) begin
+      front_valid[o] = out_count_q > OUT_COUNT_W'(o);
+      front_data[o]  = '0;
+      front_side[o]  = '0;
+      for (int e = 0; e < OUT_DEPTH; e++) begin
+        front_data[o] |= out_mem[e] & {WIDTH{out_add(
+            out_read_q, OUT_COUNT_W'(o)
+        ) == OUT_PTR_W'(e)}};
+        front_side[o] |= out_side[e] & {SIDE_W{out_add(
+            out_read_q, OUT_COUNT_W'(o)
+        ) == OUT_PTR_W'(e)}};
+      end
+    end
     for (int j = 0; j < N_READ; j++) begin
-      queue_valid[j] = out_count_q > OUT_COUNT_W'(j);
+      queue_valid[j] = 1'b0;
       queue_rdata[j] = '0;
       queue_rside[j] = '0;
-      for (int e = 0; e < OUT_DEPTH; e++) begin
-        queue_rdata[j] |= out_mem[e] & {WIDTH{out_add(
-            out_read_q, OUT_COUNT_W'(j)
-        ) == OUT_PTR_W'(e)}};
-        queue_rside[j] |= out_side[e] & {SIDE_W{out_add(
-            out_read_q, OUT_COUNT_W'(j)
-        ) == OUT_PTR_W'(e)}};
+      for (int k = 0; k <= N_READ; k++) begin
+        if (j + k < N_FRONT && pop_skip == OUT_COUNT_W'(k)) begin
+          queue_valid[j] = front_valid[j+k];
+          queue_rdata[j] = front_data[j+k];
+          queue_rside[j] = front_side[j+k];
+        end
       end
     end
   end
@@ -435,8 +508,8 @@ module edy_bank_queue #(
     for (int k = 0; k < N_PICK; k++) begin
       read_ptr_after[k] = ptr_add(read_ptr_q, COUNT_W'(k));
     end
-    for (int k = 0; k <= N_READ; k++) begin
-      head_ptr_after[k] = ptr_add(head_ptr_q, COUNT_W'(k));
+    for (int k = 0; k < 4; k++) begin
+      head_ptr_after[k] = (k <= N_READ) ? ptr_add(head_ptr_q, COUNT_W'(k)) : head_ptr_q;
     end
     if (bypass) begin
       unread_next   = unread_q;
@@ -453,15 +526,15 @@ module edy_bank_queue #(
       publish_ptr_q <= '0;
       read_ptr_q <= '0;
       head_ptr_q <= '0;
-      count_q <= '0;
+      count_stored_q <= '0;
       unpublished_q <= '0;
       unread_q <= '0;
     end else begin
       write_ptr_q <= write_ptr_next;
       publish_ptr_q <= ptr_add(publish_ptr_q, queue_publish);
       read_ptr_q <= read_ptr_next;
-      head_ptr_q <= head_ptr_after[$countones(queue_pop)];
-      count_q <= count_q - discard_count + push_count - pop_count;
+      head_ptr_q <= head_ptr_after[pop_count[1:0]];
+      count_stored_q <= count_stored_q - discard_count + push_count - pop_apply;
       unpublished_q <= unpublished_q - discard_count + push_count - queue_publish;
       unread_q <= unread_next;
     end

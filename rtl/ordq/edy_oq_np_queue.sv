@@ -32,8 +32,6 @@ module edy_oq_np_queue
   logic                       head_direct;
   logic                       head_free;
   logic                       head_free_data_q;
-  logic                       head_valid_next;
-  logic      [NP_COUNT_W-1:0] queue_count_next;
   logic      [           1:0] queue_push;
   np_entry_t [           1:0] queue_wdata;
   logic      [NP_COUNT_W-1:0] queue_count;
@@ -79,7 +77,8 @@ module edy_oq_np_queue
       .DEPTH(NP_DEPTH),
       .N_WRITE(2),
       .N_READ(1),
-      .OUT_DEPTH(4)
+      .OUT_DEPTH(4),
+      .LATE_POP(1'b1)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -103,17 +102,14 @@ module edy_oq_np_queue
 
   // The lane 0 data select has a flop of its own, loaded with the next value
   // of head_free, because it drives every bit of the lane and would otherwise
-  // load the push path
-  assign head_valid_next = queue_pop || head_direct || (head_valid_q && !head_take);
-  assign queue_count_next = queue_count + NP_COUNT_W'($countones(
-      queue_push
-  )) - NP_COUNT_W'(queue_pop);
-
+  // load the push path. The head stays free only if nothing is queued or
+  // pushed, and then the take alone decides, so the consumer's ready passes
+  // two gates before this flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_free_data_q <= 1'b1;
     end else begin
-      head_free_data_q <= !head_valid_next && (queue_count_next == '0);
+      head_free_data_q <= !queue_busy && (np_push == 2'b00) && (!head_valid_q || head_take);
     end
   end
 

@@ -3,6 +3,9 @@
 // them until their local-order stamp is met. Each TLP's last row carries a
 // flag, and a small end queue keeps the bad state and data credits of every
 // TLP whose rows are all written, so credits return as its last row leaves.
+// The consumer's row pops only enter registers: the row buffer and the end
+// queue apply them a cycle later, and their outputs step over the rows and
+// ends already taken.
 module edy_oq_post_fifo
   import edy_pkg::*;
   import edy_oq_pkg::stamp_met;
@@ -57,8 +60,6 @@ module edy_oq_post_fifo
   logic                                  head_direct;
   logic                                  head_free;
   logic                                  head_free_data_q;
-  logic                                  head_valid_next;
-  logic     [HDR_COUNT_W-1:0]            hdr_count_next;
   logic     [            1:0]            hdr_queue_push;
   logic     [            1:0][HDR_W-1:0] hdr_queue_wdata;
   logic     [      HDR_W-1:0]            head_load;
@@ -82,6 +83,9 @@ module edy_oq_post_fifo
   logic     [END_COUNT_W-1:0]            end_count_q;
   tlp_end_t [            1:0]            end_head;
   logic     [            1:0]            end_pop;
+  logic     [            1:0]            row_pop_q;
+  logic     [            1:0]            row_last_q;
+  logic     [            1:0]            end_skip;
 
   // Header queue; a header that finds the queue and the head register empty
   // goes straight to the head to keep the cut-through latency at two cycles
@@ -99,7 +103,8 @@ module edy_oq_post_fifo
       .DEPTH(HDR_DEPTH),
       .N_WRITE(2),
       .N_READ(1),
-      .OUT_DEPTH(4)
+      .OUT_DEPTH(4),
+      .LATE_POP(1'b1)
   ) u_hdr_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -121,17 +126,15 @@ module edy_oq_post_fifo
 
   // The lane 0 data select has a flop of its own, loaded with the next value
   // of head_free, because it drives every bit of the lane and would otherwise
-  // load the push path
-  assign head_valid_next = hdr_queue_pop || head_direct || (head_valid_q && !head_take);
-  assign hdr_count_next = hdr_queue_count + HDR_COUNT_W'($countones(
-      hdr_queue_push
-  )) - HDR_COUNT_W'(hdr_queue_pop);
-
+  // load the push path. The head stays free only if nothing is queued or
+  // pushed, and then the take alone decides, so the consumer's ready passes
+  // two gates before this flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_free_data_q <= 1'b1;
     end else begin
-      head_free_data_q <= !head_valid_next && (hdr_count_next == '0);
+      head_free_data_q <= (hdr_queue_count == '0) && (fifo_hdr_push == 2'b00) &&
+          (!head_valid_q || head_take);
     end
   end
 
@@ -181,7 +184,8 @@ module edy_oq_post_fifo
       .DEPTH(POST_ROWS),
       .N_WRITE(4),
       .N_READ(2),
-      .OUT_DEPTH(6)
+      .OUT_DEPTH(6),
+      .LATE_POP(1'b1)
   ) u_row_queue (
       .clk(clk),
       .rst_n(rst_n),
@@ -234,7 +238,30 @@ module edy_oq_post_fifo
       end_head[1] |= end_mem[(e+1)%HDR_DEPTH] & {$bits(tlp_end_t) {end_read_hot_q[e]}};
     end
   end
-  assign end_pop = row_pop & row_last;
+  // The end queue sees a row pop one cycle late, from registers only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_pop_q  <= '0;
+      row_last_q <= '0;
+    end else begin
+      row_pop_q  <= row_pop;
+      row_last_q <= row_last;
+    end
+  end
+
+  assign end_pop = row_pop_q & row_last_q;
+
+  // The count for every number of pushes and pops is formed from the
+  // register, because the end pushes come late with a large fan-out
+  logic [3:0][3:0][END_COUNT_W-1:0] end_count_after;
+
+  always_comb begin
+    for (int p = 0; p < 4; p++) begin
+      for (int q = 0; q < 4; q++) begin
+        end_count_after[p][q] = end_count_q + END_COUNT_W'(q) - END_COUNT_W'(p);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,19 +279,33 @@ module edy_oq_post_fifo
       end else if (end_pop != 2'b00) begin
         end_read_hot_q <= {end_read_hot_q[HDR_DEPTH-2:0], end_read_hot_q[HDR_DEPTH-1]};
       end
-      end_count_q <= end_count_q + END_COUNT_W'($countones(
-          fifo_end_push
-      )) - END_COUNT_W'($countones(
-          end_pop
-      ));
+      end_count_q <= end_count_after[end_skip][2'($countones(fifo_end_push))];
     end
   end
 
-  assign fifo_tlp_done = (end_count_q != '0);
-  assign fifo_tlp_bad = fifo_tlp_done && end_head[0].bad;
+  // Front end state after the late pops. The head is the entry after the
+  // ends popped in the cycle before.
+  logic [3:0] end_bad_ahead;
+  logic [3:0] end_count_above;
+
+  always_comb begin
+    end_bad_ahead = '0;
+    for (int e = 0; e < HDR_DEPTH; e++) begin
+      for (int k = 0; k < 4; k++) begin
+        end_bad_ahead[k] |= end_mem[(e+k)%HDR_DEPTH].bad && end_read_hot_q[e];
+      end
+    end
+    for (int k = 0; k < 4; k++) begin
+      end_count_above[k] = end_count_q > END_COUNT_W'(k);
+    end
+  end
+
+  assign end_skip = 2'($countones(end_pop));
+  assign fifo_tlp_done = end_count_above[end_skip];
+  assign fifo_tlp_bad = fifo_tlp_done && end_bad_ahead[end_skip];
 
   // The TLP after the head, for a start beside the head's last row
-  assign fifo_tlp_bad_next = (end_count_q > END_COUNT_W'(1)) && end_head[1].bad;
+  assign fifo_tlp_bad_next = end_count_above[end_skip+2'd1] && end_bad_ahead[end_skip+2'd1];
 
   // Credits of TLPs whose last row left, one lane per TLP and summed later
   always_comb begin
