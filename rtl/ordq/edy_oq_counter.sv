@@ -21,7 +21,10 @@ module edy_oq_counter
     output seq_t       count_plus_four,
     output seq_t       count_plus_five,
     output seq_t       count_plus_six,
-    output seq_t       count_minus_one
+    output seq_t       count_plus_seven,
+    output seq_t       count_plus_eight,
+    output seq_t       count_minus_one,
+    output seq_t       count_minus_two
 );
 
   localparam int unsigned HIGH_W = SEQ_W - LOW_W;
@@ -31,7 +34,7 @@ module edy_oq_counter
   logic [HIGH_W-1:0] high_up_q;
   logic [HIGH_W-1:0] high_down_q;
   logic [ LOW_W-1:0] low_next;
-  logic              low_bottom;
+  logic              low_bottom_q;
   logic              next_top;
   logic              next_near_top;
   logic              next_three_top;
@@ -44,12 +47,14 @@ module edy_oq_counter
   logic              next_up_two;
   logic              next_up_three;
   logic              next_down;
-  logic [   LOW_W:0] low_one;
-  logic [   LOW_W:0] low_two;
-  logic [   LOW_W:0] low_three;
-  logic [   LOW_W:0] low_four;
-  logic [   LOW_W:0] low_five;
-  logic [   LOW_W:0] low_six;
+  logic [ LOW_W-1:0] low_one;
+  logic [ LOW_W-1:0] low_two;
+  logic [ LOW_W-1:0] low_three;
+  logic [ LOW_W-1:0] low_four;
+  logic [ LOW_W-1:0] low_five;
+  logic [ LOW_W-1:0] low_six;
+  logic [ LOW_W-1:0] low_seven;
+  logic [ LOW_W-1:0] low_eight;
 
   // Low byte and its wrap. The wrap of a cycle is decided a cycle ahead from
   // the caller's next step, which must be the step it registers into
@@ -152,21 +157,44 @@ module edy_oq_counter
     end
   end
 
-  // Count and its look-ahead values
-  assign low_bottom = (low_q == '0);
-  assign low_one = {1'b0, low_q} + 1'b1;
-  assign low_two = {1'b0, low_q} + (LOW_W + 1)'(2);
-  assign low_three = {1'b0, low_q} + (LOW_W + 1)'(3);
-  assign low_four = {1'b0, low_q} + (LOW_W + 1)'(4);
-  assign low_five = {1'b0, low_q} + (LOW_W + 1)'(5);
-  assign low_six = {1'b0, low_q} + (LOW_W + 1)'(6);
+  // Count and its look-ahead values. The wrap of each look-ahead selects
+  // every upper bit, so it comes from a register loaded from the next low
+  // byte, rather than from the end of an incrementer.
+  logic [8:1] low_wrap_q;
+  logic       low_below_two_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_wrap_q <= '0;
+      low_bottom_q <= 1'b1;
+      low_below_two_q <= 1'b1;
+    end else begin
+      for (int n = 1; n <= 8; n++) begin
+        low_wrap_q[n] <= (low_next >= LOW_W'((1 << LOW_W) - n));
+      end
+      low_bottom_q <= (low_next == '0);
+      low_below_two_q <= (low_next < LOW_W'(2));
+    end
+  end
+
+  assign low_one = low_q + LOW_W'(1);
+  assign low_two = low_q + LOW_W'(2);
+  assign low_three = low_q + LOW_W'(3);
+  assign low_four = low_q + LOW_W'(4);
+  assign low_five = low_q + LOW_W'(5);
+  assign low_six = low_q + LOW_W'(6);
+  assign low_seven = low_q + LOW_W'(7);
+  assign low_eight = low_q + LOW_W'(8);
   assign count_value = {high_q, low_q};
-  assign count_plus_one = {low_one[LOW_W] ? high_up_q : high_q, low_one[LOW_W-1:0]};
-  assign count_plus_two = {low_two[LOW_W] ? high_up_q : high_q, low_two[LOW_W-1:0]};
-  assign count_plus_three = {low_three[LOW_W] ? high_up_q : high_q, low_three[LOW_W-1:0]};
-  assign count_plus_four = {low_four[LOW_W] ? high_up_q : high_q, low_four[LOW_W-1:0]};
-  assign count_plus_five = {low_five[LOW_W] ? high_up_q : high_q, low_five[LOW_W-1:0]};
-  assign count_plus_six = {low_six[LOW_W] ? high_up_q : high_q, low_six[LOW_W-1:0]};
-  assign count_minus_one = {low_bottom ? high_down_q : high_q, low_q - 1'b1};
+  assign count_plus_one = {low_wrap_q[1] ? high_up_q : high_q, low_one};
+  assign count_plus_two = {low_wrap_q[2] ? high_up_q : high_q, low_two};
+  assign count_plus_three = {low_wrap_q[3] ? high_up_q : high_q, low_three};
+  assign count_plus_four = {low_wrap_q[4] ? high_up_q : high_q, low_four};
+  assign count_plus_five = {low_wrap_q[5] ? high_up_q : high_q, low_five};
+  assign count_plus_six = {low_wrap_q[6] ? high_up_q : high_q, low_six};
+  assign count_plus_seven = {low_wrap_q[7] ? high_up_q : high_q, low_seven};
+  assign count_plus_eight = {low_wrap_q[8] ? high_up_q : high_q, low_eight};
+  assign count_minus_one = {low_bottom_q ? high_down_q : high_q, low_q - 1'b1};
+  assign count_minus_two = {low_below_two_q ? high_down_q : high_q, low_q - LOW_W'(2)};
 
 endmodule

@@ -121,7 +121,13 @@ module edy_ord_queue
   seq_t                                                       seq_count_four;
   seq_t                                                       seq_count_five;
   seq_t                                                       seq_count_six;
+  seq_t                                                       seq_count_seven;
+  seq_t                                                       seq_count_eight;
   seq_t                                                       seq_count_less;
+  seq_t                                                       seq_count_less_two;
+  seq_t                                                       seq_count_q;
+  seq_t                                                       atm_seq_q;
+  seq_t                                                       seq_after_q;
   seq_t        [            1:0]                              cross_seq;
   logic                                                       local_done_step_q;
   logic                                                       init_done_q;
@@ -177,7 +183,10 @@ module edy_ord_queue
       .count_plus_four(),
       .count_plus_five(),
       .count_plus_six(),
-      .count_minus_one()
+      .count_plus_seven(),
+      .count_plus_eight(),
+      .count_minus_one(),
+      .count_minus_two()
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -457,7 +466,10 @@ module edy_ord_queue
       .count_plus_four(seq_count_four),
       .count_plus_five(seq_count_five),
       .count_plus_six(seq_count_six),
-      .count_minus_one(seq_count_less)
+      .count_plus_seven(seq_count_seven),
+      .count_plus_eight(seq_count_eight),
+      .count_minus_one(seq_count_less),
+      .count_minus_two(seq_count_less_two)
   );
 
   // Numbers of this cycle, in order: the crossing headers being queued, then
@@ -503,10 +515,37 @@ module edy_ord_queue
       end
     end
   end
-  assign oq_seq_count = seq_look[count_pick];
-  assign oq_atm_seq = seq_look[count_pick+3'd1];
-  assign oq_tx_seq_next = oq_atm_seq;
-  assign oq_tx_seq_after = seq_look[count_pick+3'd2];
+
+  // The counts seen by other units leave registers of their own, loaded
+  // with the count of the next cycle: this cycle's count plus the crossing
+  // headers that arrive, plus the atomic take and minus the flush. seq_ahead
+  // spans the count minus two to plus eight, and its unused top rows only
+  // keep every index defined.
+  seq_t [15:0] seq_ahead;
+  logic [ 3:0] next_pick;
+
+  assign seq_ahead = {
+    {5{seq_count_eight}}, seq_count_eight, seq_count_seven, seq_look, seq_count_less_two
+  };
+  assign next_pick = 4'(count_pick) + 4'(start_count) + 4'(atm_oq_seq_take) + 4'd1 -
+      4'(cross_hdr_flushed);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_count_q <= seq_t'(0);
+      atm_seq_q   <= seq_t'(1);
+      seq_after_q <= seq_t'(2);
+    end else begin
+      seq_count_q <= seq_ahead[next_pick];
+      atm_seq_q   <= seq_ahead[next_pick+4'd1];
+      seq_after_q <= seq_ahead[next_pick+4'd2];
+    end
+  end
+
+  assign oq_seq_count = seq_count_q;
+  assign oq_atm_seq = atm_seq_q;
+  assign oq_tx_seq_next = atm_seq_q;
+  assign oq_tx_seq_after = seq_after_q;
 
   // Local writes performed are counted a cycle late, so that no carry chain
   // hangs off the register file's handshake. The late count only delays a
@@ -534,7 +573,10 @@ module edy_ord_queue
       .count_plus_four(),
       .count_plus_five(),
       .count_plus_six(),
-      .count_minus_one()
+      .count_plus_seven(),
+      .count_plus_eight(),
+      .count_minus_one(),
+      .count_minus_two()
   );
   // verilator lint_on PINCONNECTEMPTY
 
