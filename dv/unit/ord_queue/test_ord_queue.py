@@ -587,6 +587,9 @@ async def test_atomic_numbers(dut):
     bench.p_bad = 0.0
     await bench.run(3000)
     await bench.drain()
+    # The count shows a take from the cycle after it, so stop taking for one cycle first
+    bench.p_atm = 0.0
+    await bench.step()
     dut._log.info("crossing writes %d, atomic takes %d", bench.taken["XP"], bench.atm_taken)
     assert bench.seq_counter > 600, "numbering did not pass the low byte twice"
     assert value(dut.oq_seq_count) == bench.seq_counter
