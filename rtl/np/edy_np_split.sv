@@ -89,7 +89,7 @@ module edy_np_split
   logic                     split_orphan_q;
   logic                     split_first_q;
   logic    [ TAG_IDX_W-1:0] split_prev_q;
-  logic    [          10:0] split_dw_left_q;
+  logic    [          10:0] split_dw_rest_q;
   logic    [          11:0] split_addr_lo_q;
   logic    [          12:0] split_remaining_q;
   logic    [          10:0] split_piece_dw_q;
@@ -106,11 +106,12 @@ module edy_np_split
   logic    [          10:0] accept_piece_dw;
   logic    [          10:0] load_dw;
   logic                     load_last;
+  logic    [          10:0] load_dw_rest;
   logic    [          12:0] load_bytes;
-  logic    [          10:0] next_left;
   logic    [          10:0] next_dw;
   logic                     next_last;
   logic    [          12:0] next_bytes;
+  logic    [          10:0] next_dw_rest;
   logic                     orphan_in;
 
   logic    [          10:0] piece_dw;
@@ -291,13 +292,16 @@ module edy_np_split
   // The size of each piece is worked out a step ahead and held in flops, so that issuing a
   // piece costs one adder per field. A request longer than a piece is first cut at the last
   // 128-byte boundary within one piece of its start, so every piece but the last ends on
-  // any RCB.
+  // any RCB. We also keep the dwords left after the current piece rather than with it, so
+  // the next piece's size and byte count need no subtraction at issue.
   always_comb begin
     logic [11:0] first_cut_end;
     logic [ 7:0] enables;
     first_cut_end = (12'(head_req.hdr.addr[11:2]) + 12'(accept_piece_dw)) & ~12'(31);
     load_last = (accept_len_dw <= accept_piece_dw);
     load_dw = load_last ? accept_len_dw : 11'(first_cut_end - 12'(head_req.hdr.addr[11:2]));
+    load_dw_rest = load_last ? '0 :
+        11'(12'(accept_len_dw) + 12'(head_req.hdr.addr[11:2]) - first_cut_end);
     enables = piece_enables(load_dw, 1'b1, load_last, head_req.hdr.first_be, head_req.hdr.last_be);
     if (head_req.kind == KIND_MRD) begin
       load_bytes = read_byte_count(load_dw, enables[7:4], enables[3:0]);
@@ -306,14 +310,22 @@ module edy_np_split
     end
   end
 
+  // Next piece, both ways, and the last flag picks
   always_comb begin
-    logic [7:0] enables;
-    next_left = split_dw_left_q - split_cur_dw_q;
-    next_last = (next_left <= split_piece_dw_q);
-    next_dw = next_last ? next_left : split_piece_dw_q;
-    enables =
-        piece_enables(next_dw, 1'b0, next_last, split_req_q.hdr.first_be, split_req_q.hdr.last_be);
-    next_bytes = read_byte_count(next_dw, enables[7:4], enables[3:0]);
+    logic [ 7:0] last_enables;
+    logic [ 7:0] middle_enables;
+    logic [12:0] last_bytes;
+    logic [12:0] middle_bytes;
+    last_enables = piece_enables(split_dw_rest_q, 1'b0, 1'b1, split_req_q.hdr.first_be,
+                                 split_req_q.hdr.last_be);
+    middle_enables = piece_enables(split_piece_dw_q, 1'b0, 1'b0, split_req_q.hdr.first_be,
+                                   split_req_q.hdr.last_be);
+    last_bytes = read_byte_count(split_dw_rest_q, last_enables[7:4], last_enables[3:0]);
+    middle_bytes = read_byte_count(split_piece_dw_q, middle_enables[7:4], middle_enables[3:0]);
+    next_last = (split_dw_rest_q <= split_piece_dw_q);
+    next_dw = next_last ? split_dw_rest_q : split_piece_dw_q;
+    next_bytes = next_last ? last_bytes : middle_bytes;
+    next_dw_rest = next_last ? '0 : split_dw_rest_q - split_piece_dw_q;
   end
 
   // Piece to issue
@@ -508,7 +520,7 @@ module edy_np_split
       split_orphan_q    <= 1'b0;
       split_first_q     <= 1'b0;
       split_prev_q      <= '0;
-      split_dw_left_q   <= '0;
+      split_dw_rest_q   <= '0;
       split_addr_lo_q   <= '0;
       split_remaining_q <= '0;
       split_piece_dw_q  <= '0;
@@ -526,7 +538,7 @@ module edy_np_split
         split_lock_idx_q  <= inbuf_q[0].lck.lock_idx;
         split_orphan_q    <= inbuf_orphan_q[0] || err_trk_req_down;
         split_first_q     <= 1'b1;
-        split_dw_left_q   <= accept_len_dw;
+        split_dw_rest_q   <= load_dw_rest;
         split_addr_lo_q   <= {head_req.hdr.addr[11:2], 2'b00};
         split_remaining_q <= accept_total;
         split_piece_dw_q  <= accept_piece_dw;
@@ -547,7 +559,7 @@ module edy_np_split
         if (issue) begin
           split_first_q     <= 1'b0;
           split_prev_q      <= alloc_tag;
-          split_dw_left_q   <= next_left;
+          split_dw_rest_q   <= next_dw_rest;
           split_addr_lo_q   <= split_addr_lo_q + {piece_dw[9:0], 2'b00};
           split_remaining_q <= split_remaining_q - piece_bytes;
           split_cur_dw_q    <= next_dw;
