@@ -87,6 +87,7 @@ module edy_bank_queue #(
   logic [    COUNT_W-1:0]                  pop_late_q;
   logic [    COUNT_W-1:0]                  pop_apply;
   logic [OUT_COUNT_W-1:0]                  pop_skip;
+  logic [OUT_COUNT_W-1:0]                  pop_skip_flags;
   logic [    N_WRITE-1:0][      PTR_W-1:0] push_pos;
   logic [       N_READ:0][    COUNT_W-1:0] unread_after;
   logic [     N_PICK-1:0][      PTR_W-1:0] read_ptr_after;
@@ -154,21 +155,31 @@ module edy_bank_queue #(
   end
 
   // Late pops. The stored output FIFO and counts still hold the entries
-  // popped in the cycle before, and pop_skip steps over them.
+  // popped in the cycle before, and pop_skip steps over them. The valid and
+  // side outputs step with a copy of their own, marked keep so that synthesis
+  // does not join it with pop_late_q, because the data select loads that one
+  // with every data bit.
   if (LATE_POP) begin : g_late_pop
+    (* keep *)
+    logic [OUT_COUNT_W-1:0] pop_flags_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pop_late_q <= '0;
+        pop_late_q  <= '0;
+        pop_flags_q <= '0;
       end else begin
-        pop_late_q <= pop_count;
+        pop_late_q  <= pop_count;
+        pop_flags_q <= OUT_COUNT_W'(pop_count);
       end
     end
     assign pop_apply = pop_late_q;
-    assign pop_skip  = OUT_COUNT_W'(pop_late_q);
+    assign pop_skip = OUT_COUNT_W'(pop_late_q);
+    assign pop_skip_flags = pop_flags_q;
   end else begin : g_pop
     assign pop_late_q = '0;
-    assign pop_apply  = pop_count;
-    assign pop_skip   = '0;
+    assign pop_apply = pop_count;
+    assign pop_skip = '0;
+    assign pop_skip_flags = '0;
   end
 
   assign count_q = count_stored_q - COUNT_W'(pop_skip);
@@ -488,8 +499,10 @@ module edy_bank_queue #(
       queue_rside[j] = '0;
       for (int k = 0; k <= N_READ; k++) begin
         if (j + k < N_FRONT && pop_skip == OUT_COUNT_W'(k)) begin
-          queue_valid[j] = front_valid[j+k];
           queue_rdata[j] = front_data[j+k];
+        end
+        if (j + k < N_FRONT && pop_skip_flags == OUT_COUNT_W'(k)) begin
+          queue_valid[j] = front_valid[j+k];
           queue_rside[j] = front_side[j+k];
         end
       end

@@ -14,6 +14,7 @@ module edy_oq_np_queue
     input  logic    [1:0] np_push,
     input  np_req_t [1:0] np_wdata,
     input  seq_t    [1:0] np_wstamp,
+    input  logic          np_met,
     input  seq_t          np_local_done,
     input  logic          np_age_tick,
     output logic          np_valid,
@@ -174,7 +175,7 @@ module edy_oq_np_queue
       head_age_q <= age_step(front_age, np_age_tick);
     end else if (head_direct) begin
       head_valid_q <= 1'b1;
-      head_ok_q <= stamp_met(np_local_done, entry[0].stamp);
+      head_ok_q <= np_met;
       head_age_q <= '0;
     end else begin
       head_valid_q <= head_valid_q && !head_take;

@@ -21,6 +21,7 @@ module edy_oq_post_fifo
     input  logic                              rst_n,
     input  logic [            1:0]            fifo_hdr_push,
     input  logic [            1:0][HDR_W-1:0] fifo_hdr_wdata,
+    input  logic                              fifo_hdr_met,
     input  logic                              fifo_row_discard,
     input  logic                              fifo_row_discard_next,
     input  logic [            3:0]            fifo_row_push,
@@ -28,6 +29,7 @@ module edy_oq_post_fifo
     input  logic [            3:0]            fifo_row_wlast,
     input  logic [ROW_COUNT_W-1:0]            fifo_row_publish,
     input  logic [            1:0]            fifo_end_push,
+    input  logic [            1:0]            fifo_end_push_copy,
     input  logic [            1:0]            fifo_end_bad,
     input  logic [            1:0][      8:0] fifo_end_credits,
     input  seq_t                              fifo_local_done,
@@ -156,7 +158,9 @@ module edy_oq_post_fifo
       head_ok_q <= 1'b0;
     end else if (hdr_queue_pop || head_direct) begin
       head_valid_q <= 1'b1;
-      head_ok_q <= !CHECK_STAMP || stamp_met(fifo_local_done, load_stamp);
+      head_ok_q <= !CHECK_STAMP || (hdr_queue_pop ? stamp_met(
+          fifo_local_done, load_stamp
+      ) : fifo_hdr_met);
     end else begin
       head_valid_q <= head_valid_q && !head_take;
       head_ok_q <= head_ok_q || stamp_met(fifo_local_done, head_stamp_q);
@@ -279,7 +283,7 @@ module edy_oq_post_fifo
       end else if (end_pop != 2'b00) begin
         end_read_hot_q <= {end_read_hot_q[HDR_DEPTH-2:0], end_read_hot_q[HDR_DEPTH-1]};
       end
-      end_count_q <= end_count_after[end_skip][2'($countones(fifo_end_push))];
+      end_count_q <= end_count_after[2'($countones(end_pop))][2'($countones(fifo_end_push_copy))];
     end
   end
 
@@ -300,7 +304,21 @@ module edy_oq_post_fifo
     end
   end
 
-  assign end_skip = 2'($countones(end_pop));
+  // The end outputs step with a copy of the late end pop count, marked keep
+  // so that synthesis does not join it with end_pop, which drives the end
+  // queue pointers
+  (* keep *)
+  logic [1:0] end_skip_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_skip_q <= '0;
+    end else begin
+      end_skip_q <= 2'($countones(row_pop & row_last));
+    end
+  end
+
+  assign end_skip = end_skip_q;
   assign fifo_tlp_done = end_count_above[end_skip];
   assign fifo_tlp_bad = fifo_tlp_done && end_bad_ahead[end_skip];
 

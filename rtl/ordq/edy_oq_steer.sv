@@ -11,6 +11,7 @@ module edy_oq_steer
     input  xl_slot_t   [N_SLOT-1:0]      xl_oq_slot,
     output slot_step_t [N_SLOT-1:0]      steer_step,
     output lane_push_t                   steer_lane_push,
+    output logic       [       1:0]      steer_cross_end,
     output logic                         steer_local_discard,
     output logic                         steer_local_discard_next,
     output logic       [       1:0]      steer_cross_starts,
@@ -345,6 +346,22 @@ module edy_oq_steer
   end
 
   assign steer_local_discard_next = local_bad_end[0];
+
+  // The crossing end count takes the end pushes from a copy of its own,
+  // because the lane push drives every entry of the end queue. The copy is
+  // marked keep so that synthesis does not join it with steer_lane_push.
+  (* keep *)
+  logic [1:0] cross_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cross_end_q <= '0;
+    end else begin
+      cross_end_q <= lane_push.cross_end;
+    end
+  end
+
+  assign steer_cross_end = cross_end_q;
 
   // Crossing writes counted as they arrive
   assign steer_cross_starts = {step[1].cross_hdr, step[0].cross_hdr};

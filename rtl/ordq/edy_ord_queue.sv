@@ -62,6 +62,7 @@ module edy_ord_queue
   logic        [            1:0]                              cross_starts;
   logic        [            1:0]                              local_hdrs;
   logic                                                       cross_open;
+  logic        [            1:0]                              cross_end_copy;
   logic        [     N_SLOT-1:0]                              drop_posted_hdr;
   logic        [     N_SLOT-1:0][                        9:0] drop_posted_data;
   logic        [     N_SLOT-1:0]                              drop_np_hdr;
@@ -109,6 +110,10 @@ module edy_ord_queue
   seq_t                                                       local_enq;
   seq_t                                                       local_enq_one;
   seq_t        [     N_SLOT-1:0]                              slot_stamp;
+  logic        [     N_SLOT-1:0]                              slot_met;
+  logic                                                       cross_hdr_met;
+  logic                                                       cross_np_met;
+  logic                                                       local_np_met;
   seq_t                                                       local_done;
   logic        [            1:0]                              start_count;
   logic        [            1:0]                              start_count_q;
@@ -125,9 +130,6 @@ module edy_ord_queue
   seq_t                                                       seq_count_eight;
   seq_t                                                       seq_count_less;
   seq_t                                                       seq_count_less_two;
-  seq_t                                                       seq_count_q;
-  seq_t                                                       atm_seq_q;
-  seq_t                                                       seq_after_q;
   seq_t        [            1:0]                              cross_seq;
   logic                                                       local_done_step_q;
   logic                                                       init_done_q;
@@ -155,6 +157,7 @@ module edy_ord_queue
       .xl_oq_slot(xl_oq_slot),
       .steer_step(slot_step),
       .steer_lane_push(lane_push),
+      .steer_cross_end(cross_end_copy),
       .steer_local_discard(local_discard),
       .steer_local_discard_next(local_discard_next),
       .steer_cross_starts(cross_starts),
@@ -193,6 +196,12 @@ module edy_ord_queue
   assign slot_stamp[0] = local_enq;
   assign slot_stamp[1] = slot_step[0].local_hdr ? local_enq_one : local_enq;
 
+  // Whether each slot's stamp is met already, from the counters alone, for a
+  // header or request that goes straight to a head register. The lane selects
+  // come late and fan out, so they only steer this bit.
+  assign slot_met[0] = stamp_met(local_done, local_enq);
+  assign slot_met[1] = slot_step[0].local_hdr ? stamp_met(local_done, local_enq_one) : slot_met[0];
+
   // Header, end and request lanes, slot 0 first. The lane pushes and the end
   // entries come from registers of their own, and the slot steps only select
   // the wide data.
@@ -208,6 +217,9 @@ module edy_ord_queue
 
   always_comb begin
     cross_hdr_word = '0;
+    cross_hdr_met  = '0;
+    cross_np_met   = '0;
+    local_np_met   = '0;
     local_hdr_data = '0;
     cross_np_data  = '0;
     cross_np_stamp = '0;
@@ -223,6 +235,7 @@ module edy_ord_queue
         cross_post.seq = cross_seq[lane];
         cross_post.win = slot_step[s].info.win;
         cross_hdr_word[lane] = {slot_stamp[s], cross_post};
+        if (lane == 0) cross_hdr_met = slot_met[s];
       end
       lane = (s == 1) ? int'(slot_step[0].local_hdr) : 0;
       if (slot_step[s].local_hdr) begin
@@ -232,11 +245,13 @@ module edy_ord_queue
       if (slot_step[s].cross_np) begin
         cross_np_data[lane]  = np_request(slot_step[s].info, slot_step[s].operand);
         cross_np_stamp[lane] = slot_stamp[s];
+        if (lane == 0) cross_np_met = slot_met[s];
       end
       lane = (s == 1) ? int'(slot_step[0].local_np) : 0;
       if (slot_step[s].local_np) begin
         local_np_data[lane]  = np_request(slot_step[s].info, slot_step[s].operand);
         local_np_stamp[lane] = slot_stamp[s];
+        if (lane == 0) local_np_met = slot_met[s];
       end
     end
   end
@@ -290,6 +305,7 @@ module edy_ord_queue
       .rst_n(rst_n),
       .fifo_hdr_push(cross_hdr_lane),
       .fifo_hdr_wdata(cross_hdr_word),
+      .fifo_hdr_met(cross_hdr_met),
       .fifo_row_discard(1'b0),
       .fifo_row_discard_next(1'b0),
       .fifo_row_push(cross_row_lane),
@@ -297,6 +313,7 @@ module edy_ord_queue
       .fifo_row_wlast(cross_row_last),
       .fifo_row_publish(cross_row_publish),
       .fifo_end_push(cross_end_lane),
+      .fifo_end_push_copy(cross_end_copy),
       .fifo_end_bad(cross_end_bad),
       .fifo_end_credits(cross_end_credits),
       .fifo_local_done(local_done),
@@ -329,6 +346,7 @@ module edy_ord_queue
       .rst_n(rst_n),
       .fifo_hdr_push(local_hdr_lane),
       .fifo_hdr_wdata(local_hdr_data),
+      .fifo_hdr_met(1'b0),
       .fifo_row_discard(local_discard),
       .fifo_row_discard_next(local_discard_next),
       .fifo_row_push(local_row_lane),
@@ -336,6 +354,7 @@ module edy_ord_queue
       .fifo_row_wlast(local_row_last),
       .fifo_row_publish(local_row_publish),
       .fifo_end_push(local_end_lane),
+      .fifo_end_push_copy(local_end_lane),
       .fifo_end_bad(2'b00),
       .fifo_end_credits(local_end_credits),
       .fifo_local_done(local_done),
@@ -364,6 +383,7 @@ module edy_ord_queue
       .np_push(cross_np_lane),
       .np_wdata(cross_np_data),
       .np_wstamp(cross_np_stamp),
+      .np_met(cross_np_met),
       .np_local_done(local_done),
       .np_age_tick(trk_oq_age_tick),
       .np_valid(oq_trk_np_valid),
@@ -379,6 +399,7 @@ module edy_ord_queue
       .np_push(local_np_lane),
       .np_wdata(local_np_data),
       .np_wstamp(local_np_stamp),
+      .np_met(local_np_met),
       .np_local_done(local_done),
       .np_age_tick(1'b0),
       .np_valid(oq_lcq_np_valid),
@@ -502,50 +523,70 @@ module edy_ord_queue
     count_pick = base_pick + 3'(start_count_q);
   end
 
-  // The numbers of the crossing headers queued in the next cycle are picked
-  // one cycle ahead and registered, so the picks do not drive the header
-  // queue writes. They are the count of the next cycle plus one, plus the
-  // atomic take of this cycle and minus the flush of this cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cross_seq <= {seq_t'(2), seq_t'(1)};
-    end else begin
-      for (int k = 0; k < 2; k++) begin
-        cross_seq[k] <= seq_look[count_pick+3'(k+1)+3'(atm_oq_seq_take)-3'(cross_hdr_flushed)];
-      end
-    end
-  end
-
-  // The counts seen by other units leave registers of their own, loaded
-  // with the count of the next cycle: this cycle's count plus the crossing
-  // headers that arrive, plus the atomic take and minus the flush. seq_ahead
-  // spans the count minus two to plus eight, and its unused top rows only
-  // keep every index defined.
+  // Numbers of the next cycle, picked one cycle ahead and registered, so the
+  // picks do not drive the header queue writes or the outputs. seq_next_q[k]
+  // is the count of the next cycle before the crossing headers queued in it,
+  // plus k: this cycle's count plus the atomic take and minus the flush of
+  // this cycle. The crossing headers queued next take k = 1 and 2, and the
+  // outputs add the headers queued in their own cycle by a select on
+  // start_count_q. seq_ahead spans the count minus two to plus eight, and its
+  // unused top rows only keep every index defined.
   seq_t [15:0] seq_ahead;
-  logic [ 3:0] next_pick;
+  seq_t [ 6:0] seq_from_pick;
+  seq_t [ 4:0] seq_next_q;
 
   assign seq_ahead = {
     {5{seq_count_eight}}, seq_count_eight, seq_count_seven, seq_look, seq_count_less_two
   };
-  assign next_pick = 4'(count_pick) + 4'(start_count) + 4'(atm_oq_seq_take) + 4'd1 -
-      4'(cross_hdr_flushed);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_count_q <= seq_t'(0);
-      atm_seq_q   <= seq_t'(1);
-      seq_after_q <= seq_t'(2);
-    end else begin
-      seq_count_q <= seq_ahead[next_pick];
-      atm_seq_q   <= seq_ahead[next_pick+4'd1];
-      seq_after_q <= seq_ahead[next_pick+4'd2];
+  // The late take and flush only pick among values selected from registers
+  always_comb begin
+    for (int j = 0; j < 7; j++) begin
+      seq_from_pick[j] = seq_ahead[4'(count_pick)+4'(j)];
     end
   end
 
-  assign oq_seq_count = seq_count_q;
-  assign oq_atm_seq = atm_seq_q;
-  assign oq_tx_seq_next = atm_seq_q;
-  assign oq_tx_seq_after = seq_after_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 5; k++) begin
+        seq_next_q[k] <= seq_t'(k);
+      end
+    end else begin
+      for (int k = 0; k < 5; k++) begin
+        case ({
+          atm_oq_seq_take, cross_hdr_flushed
+        })
+          2'b01:   seq_next_q[k] <= seq_from_pick[k];
+          2'b10:   seq_next_q[k] <= seq_from_pick[k+2];
+          default: seq_next_q[k] <= seq_from_pick[k+1];
+        endcase
+      end
+    end
+  end
+
+  assign cross_seq = seq_next_q[2:1];
+
+  always_comb begin
+    case (start_count_q)
+      2'd1: begin
+        oq_seq_count = seq_next_q[1];
+        oq_atm_seq = seq_next_q[2];
+        oq_tx_seq_after = seq_next_q[3];
+      end
+      2'd2: begin
+        oq_seq_count = seq_next_q[2];
+        oq_atm_seq = seq_next_q[3];
+        oq_tx_seq_after = seq_next_q[4];
+      end
+      default: begin
+        oq_seq_count = seq_next_q[0];
+        oq_atm_seq = seq_next_q[1];
+        oq_tx_seq_after = seq_next_q[2];
+      end
+    endcase
+  end
+
+  assign oq_tx_seq_next = oq_atm_seq;
 
   // Local writes performed are counted a cycle late, so that no carry chain
   // hangs off the register file's handshake. The late count only delays a
