@@ -498,8 +498,8 @@ module edy_ord_queue
   // header gives its number back, which only matters while the far side is
   // down, because then every queued write is flushed.
   seq_t [7:0] seq_look;
-  logic [2:0] base_pick;
-  logic [2:0] count_pick;
+  logic [2:0] base_pick_next;
+  logic [2:0] count_pick_next;
 
   assign seq_look = {
     seq_count_six,
@@ -512,15 +512,30 @@ module edy_ord_queue
     seq_count_less
   };
 
+  // The index of this cycle's count among them, from the steps registered
+  // in the cycle before, is decoded a cycle ahead from those steps. Every
+  // pick below reads its own copy of the one-hot index, marked keep so that
+  // synthesis does not join the copies, because each drives 32 selects.
   always_comb begin
     case ({
-      atm_take_q, flushed_q
+      atm_oq_seq_take, cross_hdr_flushed
     })
-      2'b01:   base_pick = 3'd0;
-      2'b10:   base_pick = 3'd2;
-      default: base_pick = 3'd1;
+      2'b01:   base_pick_next = 3'd0;
+      2'b10:   base_pick_next = 3'd2;
+      default: base_pick_next = 3'd1;
     endcase
-    count_pick = base_pick + 3'(start_count_q);
+    count_pick_next = base_pick_next + 3'(start_count);
+  end
+
+  (* keep *)
+  logic [6:0][4:0] pick_hot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_hot_q <= {7{5'b00010}};
+    end else begin
+      pick_hot_q <= {7{5'(5'b00001 << count_pick_next)}};
+    end
   end
 
   // Numbers of the next cycle, picked one cycle ahead and registered, so the
@@ -529,20 +544,20 @@ module edy_ord_queue
   // plus k: this cycle's count plus the atomic take and minus the flush of
   // this cycle. The crossing headers queued next take k = 1 and 2, and the
   // outputs add the headers queued in their own cycle by a select on
-  // start_count_q. seq_ahead spans the count minus two to plus eight, and its
-  // unused top rows only keep every index defined.
-  seq_t [15:0] seq_ahead;
+  // start_count_q. seq_ahead spans the count minus two to plus eight.
+  seq_t [10:0] seq_ahead;
   seq_t [ 6:0] seq_from_pick;
   seq_t [ 4:0] seq_next_q;
 
-  assign seq_ahead = {
-    {5{seq_count_eight}}, seq_count_eight, seq_count_seven, seq_look, seq_count_less_two
-  };
+  assign seq_ahead = {seq_count_eight, seq_count_seven, seq_look, seq_count_less_two};
 
   // The late take and flush only pick among values selected from registers
   always_comb begin
+    seq_from_pick = '0;
     for (int j = 0; j < 7; j++) begin
-      seq_from_pick[j] = seq_ahead[4'(count_pick)+4'(j)];
+      for (int c = 0; c < 5; c++) begin
+        seq_from_pick[j] |= seq_ahead[c+j] & {SEQ_W{pick_hot_q[j][c]}};
+      end
     end
   end
 
