@@ -59,7 +59,10 @@ registers the lowest free index of every group of 16 tags. The picked tag is
 held in a register until a piece takes it, and a lower tag that comes free
 replaces it, so issuing a piece starts from flops. Tags of 256 and up are
 offered only while the far side's 10-bit tag enable is set. The size, byte
-enables and byte count of the next piece are also worked out one step ahead. A forwarded
+enables and byte count of the next piece are also worked out one step ahead,
+from a flop that holds the dwords left after the current piece. The next piece
+is either a full piece or the rest, and both byte counts come from flops, so
+the step needs a compare and a select but no subtraction. A forwarded
 piece carries the far side's bus/device/function as requester ID, its tag, a
 3DW or 4DW header chosen from its address, TD clear, and the posted count of
 its own ingress queue as stamp. The pieces of one read form a chain, and only
@@ -406,11 +409,11 @@ Results
    * - synthesis of ``edy_np_path`` alone (``make synth SYNTH_TOP=edy_np_path``, 256 tags,
        32 lock entries, lock stage and atomic engine included), slow corner, worst slack
        with ideal clocks before repair
-     - -222 ps, total -78 ns
+     - -284 ps, total -28 ns
    * - same run, size
-     - 308,200 cells, 80,800 flops, 28 RAM macros
+     - 306,300 cells, 81,000 flops, 28 RAM macros
    * - same run, layout estimate
-     - meets the clock with 64 ps to spare
+     - meets the clock with 11 ps to spare
 
 Small changes of the logic move these figures by 150 ps or more, while a run of
 the same logic gives the same figures. The row bank pins and the completion
@@ -431,10 +434,14 @@ checks used to miss by 270 to 390 ps, and neither is among the failing paths now
   flops, so the tracker's per-tag updates compare no tag. A completion is still
   checked in the cycle after its header and applied in the cycle after that.
 
-The worst paths left before repair are the atomic engine's ALU register
-(``alu_q``, -222 ps), the splitter's size of the next piece
-(``split_cur_bytes_q``, -210 ps) and the tracker's per-tag chain flags
-(``tag_last_q``, ``tag_cut_q``) loaded from an abort lane's tag (-123 ps). The
+The worst paths left before repair are the timeout log's pending count
+(``pending_q`` of ``edy_np_log``, -284 ps, a 16-bit ripple that earlier runs did
+not show), the splitter's loading of a new request (``split_cur_bytes_q`` and the
+other held fields, -246 ps, from the rewriter's command ready through the
+finished request's abort to the load select, which drives about 160 flops) and the atomic
+engine's ALU result (``result_new_q``, -187 ps). The splitter's size of the next
+piece, which missed by 210 ps in the run before, is no longer among the failing
+paths: the dwords left after the current piece are now kept in a flop. The
 header-only checks at the match stage's input miss by 9 ps, because unit
 synthesis gives every input of the unit the controllers' input delay of 563 ps.
 With the tag records in flops, the same synthesis had 92,900 flops and its worst and total

@@ -60,6 +60,15 @@ their banks. The reader prefetches the rows that have been written, in order, in
 FIFO and offers two rows per cycle. When the reader has caught up, a row written in a cycle goes
 straight to the output FIFO as well, so it never waits for a RAM read.
 
+The consumer's row pops only enter registers. The output FIFO, the queue counts and the end queue
+(below) take them one cycle later, and until then the outputs step over the rows already taken:
+the front four rows are selected from the registers, and the registered pop count picks the two
+that are offered. The consumer therefore sees the same rows in every cycle as if the pops had been
+applied at once, while no logic of ours lies between its pop and a flop. The header queues and the
+non-posted queues apply their pops late in the same way (``LATE_POP`` of ``edy_bank_queue``). For
+example, if the egress pops both rows in cycle *t*, the rows offered in *t* + 1 are rows 2 and 3 of
+the stored output FIFO, and the FIFO drops rows 0 and 1 at the end of *t* + 1.
+
 The header leaves through a head register that holds it until its local-order stamp is met (see
 below). A header that finds the queue and the head register empty is loaded into the head
 register directly. A crossing write that arrives at the unit in cycle *t* is therefore offered to
@@ -70,7 +79,9 @@ flop array beside the banks, and it travels with the row through the output FIFO
 reads ``row_last`` from flops together with the row. A small end queue keeps, per TLP whose rows
 are all written, whether it ended bad and its data credits. ``row_tlp_done`` and ``row_tlp_bad``
 show the head of that end queue, which is the TLP at the front of the row stream, and
-``row_next_bad`` shows whether the TLP after it ended bad. The egress needs the second flag when
+``row_next_bad`` shows whether the TLP after it ended bad. The end queue learns of a last row's pop
+from the registered pops and last flags, so these outputs select the entry after the ends popped
+in the cycle before. The egress needs the second flag when
 a write starts in row 1 beside the last row of the head. A crossing TLP that ends bad still goes
 out whole, and the egress nullifies it.
 
@@ -83,7 +94,7 @@ gets its number as its header is queued and carries it in the header queue entry
 engine takes a number in the cycle its write is pushed into the egress (``atm_oq_seq_take``), and
 ``oq_atm_seq`` gives that number. The counter therefore moves by up to three per cycle.
 
-``oq_seq_count`` is driven from registers and includes a crossing write from the cycle after it
+``oq_seq_count`` is driven from a register and includes a crossing write from the cycle after it
 arrives, and an atomic write from the cycle after its take. Within a cycle the numbers go first to
 the crossing headers being queued (slot 0 before slot 1) and then to the atomic write, so
 ``oq_atm_seq`` is always ``oq_seq_count + 1``. That puts the atomic write above every crossing
@@ -111,10 +122,18 @@ write already counted and below every one counted later.
 For example, with ``oq_seq_count`` at 40, two crossing writes queued in a cycle get 41 and 42, and
 an atomic take in the same cycle gets 43. In the next cycle ``oq_seq_count`` is 43.
 
-The steps of a cycle are registered before they are counted, and the outputs pick a look-ahead
-value of the counter (``edy_oq_counter``, the count minus one to plus six), so no carry chain
-lies between the take and the count. Only the low byte is added in a cycle. The upper bits keep
+The steps of a cycle are registered before they are counted, so no carry chain lies between the
+take and the count. The counter offers look-ahead values (``edy_oq_counter``, the count minus two
+to plus eight). One cycle ahead, five of them are picked and registered: the count of the next
+cycle before the crossing headers queued in it, plus zero to four. The pick adds this cycle's
+atomic take and takes off its flush. The crossing headers queued in the next cycle take the values
+plus one and plus two, and ``oq_seq_count``, ``oq_atm_seq`` and ``oq_tx_seq_after`` select theirs
+by the registered number of crossing headers queued in their cycle. Every number that leaves the
+unit thus comes from these flops through one select, and its select is a flop as well.
+Only the low byte is added in a cycle. The upper bits keep
 their neighbours plus and minus one in registers and take one of them when the low byte wraps.
+Whether each look-ahead value wraps is kept in a flop loaded from the next low byte, because it
+selects every upper bit.
 After a wrap up, the old count becomes the lower neighbour, and after a wrap down the old count
 becomes the upper one, so the neighbour that can be needed next is exact at once. The far
 neighbour is stepped again in a three-stage pipeline, one byte per stage, and loaded once the
@@ -167,7 +186,8 @@ Posted credits go back when the last row of a posted TLP leaves its FIFO, and no
 when a request leaves its queue. Dropped TLPs give theirs back at their end. Data credits follow
 the header's length field (``data_credits``). The frees of a cycle are summed and held in an
 accumulator that hands out at most 3 headers and 1023 data credits per cycle, three cycles after
-the free. ``oq_ctl_init_done`` rises one cycle after reset.
+the free. A posted TLP is freed one cycle after its last row leaves, because the end queue sees
+the pop a cycle late. ``oq_ctl_init_done`` rises one cycle after reset.
 
 Far side down
 -------------
@@ -184,15 +204,41 @@ Timing
 ------
 
 Synthesis of ``edy_ord_queue`` alone (``make synth SYNTH_TOP=edy_ord_queue``, slow corner,
-1.876 ns) gives 194,948 cells, of which 47,380 are registers, and 32 RAM macros. The layout
-estimate meets the clock with 12 ps to spare. With ideal clocks and before repair, 142 endpoints
-miss it, the worst flop-to-flop path by 249 ps and the worst path from a unit input by 130 ps.
+1.876 ns) gives 201,368 cells, of which 47,561 are registers, and 32 RAM macros. The layout
+estimate meets the clock with 6 ps to spare. With ideal clocks and before repair, 764 endpoints
+miss it, the worst by 365 ps, and the total negative slack is 69.5 ns. The same flow on the RTL
+before the late pops and registered numbers gave -409 ps with 148 failing endpoints and -27.9 ns.
+Runs of nearly the same logic differ by up to about 300 ps in these figures, because the worst
+paths are nets with tens of loads that nothing buffers before repair. The runs of the steps
+between the two ranged from -174 ps to -561 ps.
+
 The unit constraints give every port 30% of the period, as for the controller ports, but the
-inputs on the failing paths (translation's slots, the ready signals of the request path and the
-local completer, the far-down flag) are driven from flops of the neighbouring units, so those
-paths have about 400 ps more in the whole design. Runs of nearly the same logic differ by up to
-about 300 ps in these figures, because the worst paths are nets with tens of loads that nothing
-buffers before repair.
+inputs on most failing input paths (translation's slots, the ready signals of the request path and
+the local completer, the far-down flag) are driven from flops of the neighbouring units, so those
+paths have about 400 ps more in the whole design. The worst paths of the last run are the
+following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoint
+     - Slack
+     - Path
+   * - crossing non-posted queue count (``count_stored_q``)
+     - -365 ps
+     - late pop register, read issue and its fan-out of 70, count adder
+   * - crossing non-posted queue pointers (``unread_q``, ``write_ptr_q``, ``read_ptr_q``)
+     - -290 ps to -197 ps
+     - the same read issue
+   * - sequence counter wrap (``carry_q``, ``low_wrap_q``)
+     - -262 ps, -224 ps
+     - registered steps, low byte adder, compare
+   * - local posted row buffer (``out_count_q``)
+     - -243 ps
+     - late pop register, output FIFO fill
+   * - steering register (``steer_step``)
+     - -194 ps
+     - translation's slots, a unit input
 
 The worst path classes of the earlier runs had structural causes, which the RTL now avoids.
 
@@ -216,11 +262,118 @@ The worst path classes of the earlier runs had structural causes, which the RTL 
      - late pushes and pops ahead of pointer adds and wide selects
      - bank lane and row from the pointer registers, pointer and count picked from tables, wide
        data selects on registers of their own
-   * - crossing header numbers
-     - picks of the counter's look-ahead values drove the header writes
-     - numbers picked a cycle ahead and registered
+   * - crossing header numbers and the counts at the outputs (-409 ps)
+     - picks of the counter's look-ahead values drove the header writes and the output ports,
+       and each look-ahead value took its wrap from an incrementer
+     - numbers of the next cycle picked a cycle ahead and registered, the pick index decoded a
+       cycle ahead with one copy per pick, and the wraps kept in flops
+   * - crossing end count (-296 ps)
+     - the end pushes, which drive every entry of the end queue, fed the count adder
+     - the count reads a kept copy of the pushes and picks from a table
+   * - head stamp checks (-296 ps)
+     - a header or request going straight to its head register compared its stamp after the
+       late lane select
+     - the stamp is checked against the counters per slot, and the lane select steers one bit
 
-Before these changes the same run missed the clock by 367 ps with 719 failing endpoints.
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+A unit is signed off against port budgets of 30% of the period, so a path that runs through
+logic of two units is covered by neither. Between this unit and the far egress every signal now
+leaves a flop of ours or enters one, except the three kept paths below. A signal that leaves a
+flop passes only selects and gates whose inputs are flops as well, and a signal that enters a flop
+passes at most the flush select. The slack of a whole path is the sum of the two ports' slacks
+less 700 ps, which is the part of the period that the two 563 ps budgets leave to the units, with
+the 50 ps of uncertainty counted once. Across three units it is the sum less 1,400 ps. The port
+slacks come from ``make synth SYNTH_TOP=edy_ord_queue``, ``SYNTH_TOP=edy_tx_arb`` and
+``SYNTH_TOP=edy_err``, reported per port with ideal clocks and before repair. No synthesis of the
+units together was run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Our side
+     - Slack here
+     - Slack at the egress
+     - Path slack
+   * - ``oq_tx_post_valid``
+     - head flops
+     - +1,116 ps
+     - +769 ps
+     - +1,185 ps
+   * - ``oq_tx_post_hdr``
+     - head register
+     - +1,160 ps
+     - +315 ps
+     - +775 ps
+   * - ``oq_tx_row_valid``
+     - output FIFO count, picked by the late pop copy
+     - +626 ps
+     - -29 ps
+     - -104 ps
+   * - ``oq_tx_row``
+     - output FIFO, picked by the late pop
+     - +288 ps
+     - +1,024 ps
+     - +612 ps
+   * - ``oq_tx_row_last``
+     - output FIFO side bits, picked by the late pop copy
+     - +632 ps
+     - +113 ps
+     - +45 ps
+   * - ``oq_tx_row_tlp_done``
+     - end count, picked by the late end pop copy
+     - +734 ps
+     - -17 ps
+     - +17 ps
+   * - ``oq_tx_row_tlp_bad``
+     - end queue, picked by the late end pop copy
+     - +652 ps
+     - -39 ps
+     - -87 ps
+   * - ``oq_tx_row_next_bad``
+     - end queue, picked by the late end pop copy
+     - +629 ps
+     - +943 ps
+     - +872 ps
+   * - ``oq_tx_seq_next``, ``oq_tx_seq_after``
+     - registered numbers, picked by the registered header count
+     - +566 ps
+     - +1,081 ps
+     - +947 ps or more
+   * - ``tx_oq_row_pop``
+     - enters the late pop registers through the flush select
+     - +914 ps
+     - -23 ps
+     - +192 ps
+
+Two of these paths miss. ``oq_tx_row_valid`` and ``oq_tx_row_tlp_bad`` reach our ports about
+640 ps after the clock, through eight small gates of the late pop selects, and the egress takes
+more than its 563 ps input budget to its credit take. The kept paths are the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Why it stays
+     - Path slack
+   * - ``tx_oq_post_ready`` into the head take and the head register enables
+     - the egress drives it from its head count flop and the down flag through two gates, and a
+       registered take would cost a cycle of header latency
+     - +167 ps
+   * - error unit's down flag through ``oq_tx_row_valid`` into the egress
+     - the flush must hide the offer in the cycle the side goes down
+     - +236 ps
+   * - error unit's down flag through ``oq_tx_post_valid`` into the egress
+     - the same
+     - +1,149 ps
+
+The crossings toward the request path, the local completer and the local posted split were not
+measured on their other side. Their pops and readies enter this unit's late pop registers or pass
+a few gates before the head registers (``trk_oq_np_ready`` +330 ps, ``lcq_oq_np_ready`` +353 ps,
+``regs_oq_post_ready`` +486 ps, ``atm_oq_seq_take`` +205 ps at this unit's inputs), and the
+requests, rows and numbers toward them leave flops.
 
 Primitives
 ----------

@@ -177,9 +177,12 @@ repairs.
 | doorbell unit | 3,894 | 0 | -258 ps |
 | register file | 448 | 0 | met |
 
-The worst paths of the whole design cross units, from the egress's source
-heads into the ordering queue's end count and credit take, which unit
-synthesis does not see.
+The worst paths of that run cross units, from the egress's source heads into
+the ordering queue's end count and credit take, which unit synthesis does not
+see. The ordering queue has since taken the egress's row pops into registers,
+and the paths between the two units are now timed by their port slacks (see
+the ordering queues' unit description, Timing). The whole design has not been
+synthesized again.
 
 ### Layout
 
@@ -242,13 +245,20 @@ Each line gives the issue and its reason.
 
 - The design misses 533 MHz in synthesis: -417 ps worst slack with ideal clocks
   before repair, and the layout estimate misses the clock by 120 ps. By unit synthesis
-  (`make synth SYNTH_TOP=...`) the ordering queue misses by 249 ps, the
-  request path by 222 ps (the atomic engine's ALU register and the splitter's
-  size of the next piece), the egress by 131 ps, only on paths from unit
-  inputs, and the synchronization memory by 59 ps in its ALU add. Three
-  attempts were made on the ordering queue and the egress, and two on the
-  other units. Every unit laid out meets setup after the layout's repair
-  (`make pnr`), but the whole design has not been laid out.
+  (`make synth SYNTH_TOP=...`) the ordering queue misses by 365 ps (runs of
+  nearly the same logic ranged from 174 to 561 ps), the request path by 284 ps
+  (the timeout log's pending count, then the splitter's loading of a new
+  request at 246 ps and the atomic engine's ALU result at 187 ps), the egress
+  by 131 ps, only on paths from unit inputs, and the synchronization memory by
+  59 ps in its ALU add. Four attempts were made on the ordering queue, three
+  on the egress and the splitter, and two on the other units. The layouts of
+  the ordering queue and the request path in the table above predate the last
+  of these and were not run again. Every unit laid out meets setup after the
+  layout's repair (`make pnr`), but the whole design has not been laid out.
+- Two paths from the ordering queue's flops into the egress's credit take,
+  through `oq_tx_row_valid` and `oq_tx_row_tlp_bad`, miss by 104 and 87 ps by
+  the sum of the two units' port slacks, before repair. The egress alone
+  misses its input budget on both.
 - The layouts of the ordering queue (-9 ps), the request path (-63 ps) and
   the synchronization memory (-65 ps) miss hold, on paths from unit inputs. Their clock
   trees are up to 500 ps deep because of the RAM macros, and the virtual clock
