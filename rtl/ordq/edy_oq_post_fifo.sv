@@ -258,6 +258,11 @@ module edy_oq_post_fifo
   // The count for every number of pushes and pops is formed from the
   // register, because the end pushes come late with a large fan-out
   logic [3:0][3:0][END_COUNT_W-1:0] end_count_after;
+  logic [1:0]                       end_pop_count;
+  logic [1:0]                       end_push_count;
+
+  assign end_pop_count  = {&end_pop, ^end_pop};
+  assign end_push_count = {&fifo_end_push_copy, ^fifo_end_push_copy};
 
   always_comb begin
     for (int p = 0; p < 4; p++) begin
@@ -283,7 +288,7 @@ module edy_oq_post_fifo
       end else if (end_pop != 2'b00) begin
         end_read_hot_q <= {end_read_hot_q[HDR_DEPTH-2:0], end_read_hot_q[HDR_DEPTH-1]};
       end
-      end_count_q <= end_count_after[2'($countones(end_pop))][2'($countones(fifo_end_push_copy))];
+      end_count_q <= end_count_after[end_pop_count][end_push_count];
     end
   end
 
