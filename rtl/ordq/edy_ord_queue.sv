@@ -200,7 +200,11 @@ module edy_ord_queue
   // header or request that goes straight to a head register. The lane selects
   // come late and fan out, so they only steer this bit.
   assign slot_met[0] = stamp_met(local_done, local_enq);
-  assign slot_met[1] = slot_step[0].local_hdr ? stamp_met(local_done, local_enq_one) : slot_met[0];
+  assign slot_met[1] = slot_step[0].local_hdr ? stamp_met(
+      local_done, local_enq_one
+  ) : stamp_met(
+      local_done, local_enq
+  );
 
   // Header, end and request lanes, slot 0 first. The lane pushes and the end
   // entries come from registers of their own, and the slot steps only select
