@@ -204,9 +204,9 @@ Timing
 ------
 
 Synthesis of ``edy_ord_queue`` alone (``make synth SYNTH_TOP=edy_ord_queue``, slow corner,
-1.876 ns) gives 201,368 cells, of which 47,561 are registers, and 32 RAM macros. The layout
-estimate meets the clock with 6 ps to spare. With ideal clocks and before repair, 764 endpoints
-miss it, the worst by 365 ps, and the total negative slack is 69.5 ns. The same flow on the RTL
+1.876 ns) gives 201,373 cells, of which 47,561 are registers, and 32 RAM macros. The layout
+estimate meets the clock with 1 ps to spare. With ideal clocks and before repair, 321 endpoints
+miss it, the worst by 381 ps, and the total negative slack is 12.7 ns. The same flow on the RTL
 before the late pops and registered numbers gave -409 ps with 148 failing endpoints and -27.9 ns.
 Runs of nearly the same logic differ by up to about 300 ps in these figures, because the worst
 paths are nets with tens of loads that nothing buffers before repair. The runs of the steps
@@ -224,20 +224,14 @@ following.
    * - Endpoint
      - Slack
      - Path
-   * - crossing non-posted queue count (``count_stored_q``)
-     - -365 ps
-     - late pop register, read issue and its fan-out of 70, count adder
-   * - crossing non-posted queue pointers (``unread_q``, ``write_ptr_q``, ``read_ptr_q``)
-     - -290 ps to -197 ps
-     - the same read issue
-   * - sequence counter wrap (``carry_q``, ``low_wrap_q``)
-     - -262 ps, -224 ps
-     - registered steps, low byte adder, compare
-   * - local posted row buffer (``out_count_q``)
-     - -243 ps
-     - late pop register, output FIFO fill
-   * - steering register (``steer_step``)
-     - -194 ps
+   * - local posted row buffer, RAM address, row select and enable
+     - -381 ps to -259 ps
+     - write pointer, bank write decision with its large fan-out, address select
+   * - registered numbers (``seq_next_q``)
+     - -119 ps
+     - low byte of the counter, look-ahead adders, pick
+   * - pick index (``pick_hot_q``), steering registers
+     - -36 ps to -23 ps
      - translation's slots, a unit input
 
 The worst path classes of the earlier runs had structural causes, which the RTL now avoids.
@@ -299,58 +293,58 @@ units together was run.
      - Path slack
    * - ``oq_tx_post_valid``
      - head flops
-     - +1,116 ps
+     - +1,012 ps
      - +769 ps
-     - +1,185 ps
+     - +1,081 ps
    * - ``oq_tx_post_hdr``
      - head register
-     - +1,160 ps
+     - +1,156 ps
      - +315 ps
-     - +775 ps
+     - +771 ps
    * - ``oq_tx_row_valid``
      - output FIFO count, picked by the late pop copy
-     - +626 ps
+     - +603 ps
      - -29 ps
-     - -104 ps
+     - -126 ps
    * - ``oq_tx_row``
      - output FIFO, picked by the late pop
-     - +288 ps
+     - +150 ps
      - +1,024 ps
-     - +612 ps
+     - +474 ps
    * - ``oq_tx_row_last``
      - output FIFO side bits, picked by the late pop copy
-     - +632 ps
+     - +594 ps
      - +113 ps
-     - +45 ps
+     - +7 ps
    * - ``oq_tx_row_tlp_done``
      - end count, picked by the late end pop copy
-     - +734 ps
+     - +844 ps
      - -17 ps
-     - +17 ps
+     - +127 ps
    * - ``oq_tx_row_tlp_bad``
      - end queue, picked by the late end pop copy
-     - +652 ps
+     - +663 ps
      - -39 ps
-     - -87 ps
+     - -77 ps
    * - ``oq_tx_row_next_bad``
      - end queue, picked by the late end pop copy
-     - +629 ps
+     - +663 ps
      - +943 ps
-     - +872 ps
+     - +906 ps
    * - ``oq_tx_seq_next``, ``oq_tx_seq_after``
      - registered numbers, picked by the registered header count
-     - +566 ps
+     - +765 ps
      - +1,081 ps
-     - +947 ps or more
+     - +1,146 ps or more
    * - ``tx_oq_row_pop``
      - enters the late pop registers through the flush select
-     - +914 ps
+     - +920 ps
      - -23 ps
-     - +192 ps
+     - +198 ps
 
-Two of these paths miss. ``oq_tx_row_valid`` and ``oq_tx_row_tlp_bad`` reach our ports about
-640 ps after the clock, through eight small gates of the late pop selects, and the egress takes
-more than its 563 ps input budget to its credit take. The kept paths are the following.
+Two of these paths miss. ``oq_tx_row_valid`` and ``oq_tx_row_tlp_bad`` reach our ports 600 to
+660 ps after the clock, through about eight small gates of the late pop selects and the end queue
+read, and the egress takes more than its 563 ps input budget to its credit take. The kept paths are the following.
 
 .. list-table::
    :header-rows: 1
@@ -361,18 +355,18 @@ more than its 563 ps input budget to its credit take. The kept paths are the fol
    * - ``tx_oq_post_ready`` into the head take and the head register enables
      - the egress drives it from its head count flop and the down flag through two gates, and a
        registered take would cost a cycle of header latency
-     - +167 ps
+     - +251 ps
    * - error unit's down flag through ``oq_tx_row_valid`` into the egress
      - the flush must hide the offer in the cycle the side goes down
-     - +236 ps
+     - +242 ps
    * - error unit's down flag through ``oq_tx_post_valid`` into the egress
      - the same
-     - +1,149 ps
+     - +989 ps
 
 The crossings toward the request path, the local completer and the local posted split were not
 measured on their other side. Their pops and readies enter this unit's late pop registers or pass
-a few gates before the head registers (``trk_oq_np_ready`` +330 ps, ``lcq_oq_np_ready`` +353 ps,
-``regs_oq_post_ready`` +486 ps, ``atm_oq_seq_take`` +205 ps at this unit's inputs), and the
+a few gates before the head registers (``trk_oq_np_ready`` +308 ps, ``lcq_oq_np_ready`` +585 ps,
+``regs_oq_post_ready`` +834 ps, ``atm_oq_seq_take`` +492 ps at this unit's inputs), and the
 requests, rows and numbers toward them leave flops.
 
 Primitives

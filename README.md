@@ -245,7 +245,7 @@ Each line gives the issue and its reason.
 
 - The design misses 533 MHz in synthesis: -417 ps worst slack with ideal clocks
   before repair, and the layout estimate misses the clock by 120 ps. By unit synthesis
-  (`make synth SYNTH_TOP=...`) the ordering queue misses by 365 ps (runs of
+  (`make synth SYNTH_TOP=...`) the ordering queue misses by 381 ps (runs of
   nearly the same logic ranged from 174 to 561 ps), the request path by 284 ps
   (the timeout log's pending count, then the splitter's loading of a new
   request at 246 ps and the atomic engine's ALU result at 187 ps), the egress
@@ -256,7 +256,7 @@ Each line gives the issue and its reason.
   of these and were not run again. Every unit laid out meets setup after the
   layout's repair (`make pnr`), but the whole design has not been laid out.
 - Two paths from the ordering queue's flops into the egress's credit take,
-  through `oq_tx_row_valid` and `oq_tx_row_tlp_bad`, miss by 104 and 87 ps by
+  through `oq_tx_row_valid` and `oq_tx_row_tlp_bad`, miss by 126 and 77 ps by
   the sum of the two units' port slacks, before repair. The egress alone
   misses its input budget on both.
 - The layouts of the ordering queue (-9 ps), the request path (-63 ps) and
