@@ -62,6 +62,7 @@ module edy_ord_queue
   logic        [            1:0]                              cross_starts;
   logic        [            1:0]                              local_hdrs;
   logic                                                       cross_open;
+  logic        [            1:0]                              cross_end_copy;
   logic        [     N_SLOT-1:0]                              drop_posted_hdr;
   logic        [     N_SLOT-1:0][                        9:0] drop_posted_data;
   logic        [     N_SLOT-1:0]                              drop_np_hdr;
@@ -109,6 +110,10 @@ module edy_ord_queue
   seq_t                                                       local_enq;
   seq_t                                                       local_enq_one;
   seq_t        [     N_SLOT-1:0]                              slot_stamp;
+  logic        [     N_SLOT-1:0]                              slot_met;
+  logic                                                       cross_hdr_met;
+  logic                                                       cross_np_met;
+  logic                                                       local_np_met;
   seq_t                                                       local_done;
   logic        [            1:0]                              start_count;
   logic        [            1:0]                              start_count_q;
@@ -121,7 +126,10 @@ module edy_ord_queue
   seq_t                                                       seq_count_four;
   seq_t                                                       seq_count_five;
   seq_t                                                       seq_count_six;
+  seq_t                                                       seq_count_seven;
+  seq_t                                                       seq_count_eight;
   seq_t                                                       seq_count_less;
+  seq_t                                                       seq_count_less_two;
   seq_t        [            1:0]                              cross_seq;
   logic                                                       local_done_step_q;
   logic                                                       init_done_q;
@@ -149,6 +157,7 @@ module edy_ord_queue
       .xl_oq_slot(xl_oq_slot),
       .steer_step(slot_step),
       .steer_lane_push(lane_push),
+      .steer_cross_end(cross_end_copy),
       .steer_local_discard(local_discard),
       .steer_local_discard_next(local_discard_next),
       .steer_cross_starts(cross_starts),
@@ -177,12 +186,25 @@ module edy_ord_queue
       .count_plus_four(),
       .count_plus_five(),
       .count_plus_six(),
-      .count_minus_one()
+      .count_plus_seven(),
+      .count_plus_eight(),
+      .count_minus_one(),
+      .count_minus_two()
   );
   // verilator lint_on PINCONNECTEMPTY
 
   assign slot_stamp[0] = local_enq;
   assign slot_stamp[1] = slot_step[0].local_hdr ? local_enq_one : local_enq;
+
+  // Whether each slot's stamp is met already, from the counters alone, for a
+  // header or request that goes straight to a head register. The lane selects
+  // come late and fan out, so they only steer this bit.
+  assign slot_met[0] = stamp_met(local_done, local_enq);
+  assign slot_met[1] = slot_step[0].local_hdr ? stamp_met(
+      local_done, local_enq_one
+  ) : stamp_met(
+      local_done, local_enq
+  );
 
   // Header, end and request lanes, slot 0 first. The lane pushes and the end
   // entries come from registers of their own, and the slot steps only select
@@ -199,6 +221,9 @@ module edy_ord_queue
 
   always_comb begin
     cross_hdr_word = '0;
+    cross_hdr_met  = '0;
+    cross_np_met   = '0;
+    local_np_met   = '0;
     local_hdr_data = '0;
     cross_np_data  = '0;
     cross_np_stamp = '0;
@@ -214,6 +239,7 @@ module edy_ord_queue
         cross_post.seq = cross_seq[lane];
         cross_post.win = slot_step[s].info.win;
         cross_hdr_word[lane] = {slot_stamp[s], cross_post};
+        if (lane == 0) cross_hdr_met = slot_met[s];
       end
       lane = (s == 1) ? int'(slot_step[0].local_hdr) : 0;
       if (slot_step[s].local_hdr) begin
@@ -223,11 +249,13 @@ module edy_ord_queue
       if (slot_step[s].cross_np) begin
         cross_np_data[lane]  = np_request(slot_step[s].info, slot_step[s].operand);
         cross_np_stamp[lane] = slot_stamp[s];
+        if (lane == 0) cross_np_met = slot_met[s];
       end
       lane = (s == 1) ? int'(slot_step[0].local_np) : 0;
       if (slot_step[s].local_np) begin
         local_np_data[lane]  = np_request(slot_step[s].info, slot_step[s].operand);
         local_np_stamp[lane] = slot_stamp[s];
+        if (lane == 0) local_np_met = slot_met[s];
       end
     end
   end
@@ -281,6 +309,7 @@ module edy_ord_queue
       .rst_n(rst_n),
       .fifo_hdr_push(cross_hdr_lane),
       .fifo_hdr_wdata(cross_hdr_word),
+      .fifo_hdr_met(cross_hdr_met),
       .fifo_row_discard(1'b0),
       .fifo_row_discard_next(1'b0),
       .fifo_row_push(cross_row_lane),
@@ -288,6 +317,7 @@ module edy_ord_queue
       .fifo_row_wlast(cross_row_last),
       .fifo_row_publish(cross_row_publish),
       .fifo_end_push(cross_end_lane),
+      .fifo_end_push_copy(cross_end_copy),
       .fifo_end_bad(cross_end_bad),
       .fifo_end_credits(cross_end_credits),
       .fifo_local_done(local_done),
@@ -320,6 +350,7 @@ module edy_ord_queue
       .rst_n(rst_n),
       .fifo_hdr_push(local_hdr_lane),
       .fifo_hdr_wdata(local_hdr_data),
+      .fifo_hdr_met(1'b0),
       .fifo_row_discard(local_discard),
       .fifo_row_discard_next(local_discard_next),
       .fifo_row_push(local_row_lane),
@@ -327,6 +358,7 @@ module edy_ord_queue
       .fifo_row_wlast(local_row_last),
       .fifo_row_publish(local_row_publish),
       .fifo_end_push(local_end_lane),
+      .fifo_end_push_copy(local_end_lane),
       .fifo_end_bad(2'b00),
       .fifo_end_credits(local_end_credits),
       .fifo_local_done(local_done),
@@ -355,6 +387,7 @@ module edy_ord_queue
       .np_push(cross_np_lane),
       .np_wdata(cross_np_data),
       .np_wstamp(cross_np_stamp),
+      .np_met(cross_np_met),
       .np_local_done(local_done),
       .np_age_tick(trk_oq_age_tick),
       .np_valid(oq_trk_np_valid),
@@ -370,6 +403,7 @@ module edy_ord_queue
       .np_push(local_np_lane),
       .np_wdata(local_np_data),
       .np_wstamp(local_np_stamp),
+      .np_met(local_np_met),
       .np_local_done(local_done),
       .np_age_tick(1'b0),
       .np_valid(oq_lcq_np_valid),
@@ -457,7 +491,10 @@ module edy_ord_queue
       .count_plus_four(seq_count_four),
       .count_plus_five(seq_count_five),
       .count_plus_six(seq_count_six),
-      .count_minus_one(seq_count_less)
+      .count_plus_seven(seq_count_seven),
+      .count_plus_eight(seq_count_eight),
+      .count_minus_one(seq_count_less),
+      .count_minus_two(seq_count_less_two)
   );
 
   // Numbers of this cycle, in order: the crossing headers being queued, then
@@ -465,8 +502,8 @@ module edy_ord_queue
   // header gives its number back, which only matters while the far side is
   // down, because then every queued write is flushed.
   seq_t [7:0] seq_look;
-  logic [2:0] base_pick;
-  logic [2:0] count_pick;
+  logic [2:0] base_pick_next;
+  logic [2:0] count_pick_next;
 
   assign seq_look = {
     seq_count_six,
@@ -479,34 +516,96 @@ module edy_ord_queue
     seq_count_less
   };
 
+  // The index of this cycle's count among them, from the steps registered
+  // in the cycle before, is decoded a cycle ahead from those steps. Every
+  // pick below reads its own copy of the one-hot index, marked keep so that
+  // synthesis does not join the copies, because each drives 32 selects.
   always_comb begin
     case ({
-      atm_take_q, flushed_q
+      atm_oq_seq_take, cross_hdr_flushed
     })
-      2'b01:   base_pick = 3'd0;
-      2'b10:   base_pick = 3'd2;
-      default: base_pick = 3'd1;
+      2'b01:   base_pick_next = 3'd0;
+      2'b10:   base_pick_next = 3'd2;
+      default: base_pick_next = 3'd1;
     endcase
-    count_pick = base_pick + 3'(start_count_q);
+    count_pick_next = base_pick_next + 3'(start_count);
   end
 
-  // The numbers of the crossing headers queued in the next cycle are picked
-  // one cycle ahead and registered, so the picks do not drive the header
-  // queue writes. They are the count of the next cycle plus one, plus the
-  // atomic take of this cycle and minus the flush of this cycle.
+  (* keep *)
+  logic [6:0][4:0] pick_hot_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cross_seq <= {seq_t'(2), seq_t'(1)};
+      pick_hot_q <= {7{5'b00010}};
     end else begin
-      for (int k = 0; k < 2; k++) begin
-        cross_seq[k] <= seq_look[count_pick+3'(k+1)+3'(atm_oq_seq_take)-3'(cross_hdr_flushed)];
+      pick_hot_q <= {7{5'(5'b00001 << count_pick_next)}};
+    end
+  end
+
+  // Numbers of the next cycle, picked one cycle ahead and registered, so the
+  // picks do not drive the header queue writes or the outputs. seq_next_q[k]
+  // is the count of the next cycle before the crossing headers queued in it,
+  // plus k: this cycle's count plus the atomic take and minus the flush of
+  // this cycle. The crossing headers queued next take k = 1 and 2, and the
+  // outputs add the headers queued in their own cycle by a select on
+  // start_count_q. seq_ahead spans the count minus two to plus eight.
+  seq_t [10:0] seq_ahead;
+  seq_t [ 6:0] seq_from_pick;
+  seq_t [ 4:0] seq_next_q;
+
+  assign seq_ahead = {seq_count_eight, seq_count_seven, seq_look, seq_count_less_two};
+
+  // The late take and flush only pick among values selected from registers
+  always_comb begin
+    seq_from_pick = '0;
+    for (int j = 0; j < 7; j++) begin
+      for (int c = 0; c < 5; c++) begin
+        seq_from_pick[j] |= seq_ahead[c+j] & {SEQ_W{pick_hot_q[j][c]}};
       end
     end
   end
-  assign oq_seq_count = seq_look[count_pick];
-  assign oq_atm_seq = seq_look[count_pick+3'd1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < 5; k++) begin
+        seq_next_q[k] <= seq_t'(k);
+      end
+    end else begin
+      for (int k = 0; k < 5; k++) begin
+        case ({
+          atm_oq_seq_take, cross_hdr_flushed
+        })
+          2'b01:   seq_next_q[k] <= seq_from_pick[k];
+          2'b10:   seq_next_q[k] <= seq_from_pick[k+2];
+          default: seq_next_q[k] <= seq_from_pick[k+1];
+        endcase
+      end
+    end
+  end
+
+  assign cross_seq = seq_next_q[2:1];
+
+  always_comb begin
+    case (start_count_q)
+      2'd1: begin
+        oq_seq_count = seq_next_q[1];
+        oq_atm_seq = seq_next_q[2];
+        oq_tx_seq_after = seq_next_q[3];
+      end
+      2'd2: begin
+        oq_seq_count = seq_next_q[2];
+        oq_atm_seq = seq_next_q[3];
+        oq_tx_seq_after = seq_next_q[4];
+      end
+      default: begin
+        oq_seq_count = seq_next_q[0];
+        oq_atm_seq = seq_next_q[1];
+        oq_tx_seq_after = seq_next_q[2];
+      end
+    endcase
+  end
+
   assign oq_tx_seq_next = oq_atm_seq;
-  assign oq_tx_seq_after = seq_look[count_pick+3'd2];
 
   // Local writes performed are counted a cycle late, so that no carry chain
   // hangs off the register file's handshake. The late count only delays a
@@ -534,7 +633,10 @@ module edy_ord_queue
       .count_plus_four(),
       .count_plus_five(),
       .count_plus_six(),
-      .count_minus_one()
+      .count_plus_seven(),
+      .count_plus_eight(),
+      .count_minus_one(),
+      .count_minus_two()
   );
   // verilator lint_on PINCONNECTEMPTY
 
