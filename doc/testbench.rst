@@ -272,9 +272,14 @@ outcome that the specification allows around them.
   way when the link returns.
 * A request of a host whose own side may still be in its down state (the
   same window, for its own link) may get no completion. The model accepts a
-  correct completion or none for reads and atomics through a window and for
-  register reads. It does not extend this to BAR4 accesses, and the tests
-  send those only once ``STATUS`` shows the side back.
+  correct completion or none for reads and atomics through a window, for
+  register reads and for BAR4 accesses, and takes a BAR4 atomic that gets none
+  as run or not run. A test that has seen the side out of its down state in
+  the far side's ``STATUS`` tells the model with ``side_back()``, which ends
+  the window there, so later requests must be answered.
+* BAR4 reads and atomics of a host that were received before its link dropped
+  are never answered. The model still applies every such atomic once, in its
+  order, with an old value that it does not see.
 * ``STATUS`` bits of a side are not checked within four cycles of a change of
   its link, and its down-state bit is not checked while that side may be in
   its down state.

@@ -126,11 +126,12 @@ class Word:
                 del self.ops[host][:drop]
                 self.base[host] = low
 
-    def resolve(self, op: WordOp, seen: dict | None):
-        """The completion of a read or atomic was seen (seen is None when it never will be)."""
+    def resolve(self, op: WordOp, seen: dict | None, performed: bool = False):
+        """The completion of a read or atomic was seen (seen is None when it never will be). An
+        atomic whose completion is never seen may or may not have run, unless it is `performed`."""
         op.seen = seen
         op.resolved = True
-        if seen is None and op.kind != Kind.MRD:
+        if seen is None and op.kind != Kind.MRD and not performed:
             op.maybe = True
         self._advance()
 
@@ -279,6 +280,7 @@ class SyncRequest:
     words: list
     delivered: int = 0
     zero_length: bool = False
+    optional: bool = False
 
     @property
     def key(self):
@@ -322,7 +324,8 @@ class SyncMemory:
         return address & (self.size - 1)
 
     # Requests
-    def request(self, side: int, tlp: Tlp, serial: int, cycle: int, stamp: int):
+    def request(self, side: int, tlp: Tlp, serial: int, cycle: int, stamp: int, optional: bool = False):
+        """A BAR4 access. An optional one may go unanswered, and then an atomic may or may not run."""
         kind = tlp.kind
         base = self.offset(tlp.addr & ~3)
         if kind == Kind.MWR:
@@ -345,14 +348,15 @@ class SyncMemory:
                     self.word(index).add(op)
                     words.append((index, op))
             self.pending[side].append(SyncRequest(side, tlp, serial, cycle, stamp, start, total, words,
-                                                  zero_length=zero))
+                                                  zero_length=zero, optional=optional))
             self.seen["read"] += 1
             return
         size = atomic_operand_bytes(tlp)
         index = base // WORD_BYTES
         op = WordOp(side, serial, kind, offset=base % WORD_BYTES, size=size, operand=bytes(tlp.data[:tlp.len_dw * 4]))
         self.word(index).add(op)
-        self.pending[side].append(SyncRequest(side, tlp, serial, cycle, stamp, base, size, [(index, op)]))
+        self.pending[side].append(SyncRequest(side, tlp, serial, cycle, stamp, base, size, [(index, op)],
+                                              optional=optional))
         self.seen[f"{kind.name.lower()}{8 * size}"] += 1
 
     def owns(self, side: int, key) -> bool:
@@ -365,6 +369,11 @@ class SyncMemory:
         index = next(index for index, req in enumerate(queue) if req.key == (cpl.req_id, cpl.tag))
         req = queue[index]
         name = f"TX {'AB'[side]}: BAR4 completion {cpl}"
+        if index and all(queue[earlier].optional and not queue[earlier].delivered for earlier in range(index)):
+            # earlier requests that may go unanswered were not answered
+            for _ in range(index):
+                self._abandon(queue.popleft())
+            index = 0
         if index:
             self.fail(f"{name} passed the completion of an earlier request of the same host {queue[0].tlp}")
         if cpl.status != CPL_SC or cpl.ep or not cpl.has_data:
@@ -456,9 +465,17 @@ class SyncMemory:
                 self.words[index].resolve(op, None)
 
     def drop_side(self, side: int):
-        """The requester's link dropped: its completions are never sent, its accesses may or may not run."""
+        """Completions of the side are never sent, and its accesses may or may not have run."""
         for req in self.pending[side]:
             self._abandon(req)
+        self.pending[side].clear()
+
+    def orphan_side(self, side: int):
+        """The requester's link dropped: its accesses still run in their order, unanswered."""
+        for req in self.pending[side]:
+            for index, op in req.words:
+                if not op.resolved:
+                    self.words[index].resolve(op, None, performed=not req.optional)
         self.pending[side].clear()
 
     def reset(self):
@@ -469,6 +486,10 @@ class SyncMemory:
 
     # Checks
     def check_all(self):
+        for side in (0, 1):
+            for req in [req for req in self.pending[side] if req.optional and not req.delivered]:
+                self.pending[side].remove(req)
+                self._abandon(req)
         for index, word in sorted(self.words.items()):
             if not word.consistent():
                 self.fail(f"synchronization word 0x{index * WORD_BYTES:x}: no order of the two hosts' accesses "
@@ -477,7 +498,8 @@ class SyncMemory:
 
     def left(self) -> list[str]:
         return [f"TX {'AB'[side]}: completion of BAR4 request {req.tlp} not sent "
-                f"({req.delivered}/{req.total} bytes)" for side in (0, 1) for req in self.pending[side]]
+                f"({req.delivered}/{req.total} bytes)" for side in (0, 1) for req in self.pending[side]
+                if not (req.optional and not req.delivered)]
 
     def contents(self, offset: int, count: int) -> list[int]:
         """Bytes the model is sure of once every access has settled (UNKNOWN elsewhere)."""

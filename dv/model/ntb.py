@@ -263,7 +263,7 @@ class NtbModel:
         self.link_change[side] = self.now
         self.settle[side] = None
         self.doorbells.link_down(side, self.now)
-        self.sync.drop_side(side)
+        self.sync.orphan_side(side)
         self._log_error(side, Err.LINK_DOWN, None)
 
         # posted writes toward the dead side are flushed
@@ -328,6 +328,14 @@ class NtbModel:
         else:
             self._enqueue_read(side, tlp, verdict)
             self.atomics.read_accepted(side, tlp, verdict)
+
+    def side_back(self, side, cycle: int | None = None):
+        """The testbench has seen the side out of its down state, so later requests of its host
+        are answered as usual."""
+        self._at(cycle)
+        side = side_index(side)
+        if self.may_be_down(side):
+            self.settle[side] = self.now
 
     def far_ok(self, side: int) -> bool:
         far = self.far(side)
@@ -529,7 +537,7 @@ class NtbModel:
             self._register_access(side, tlp, optional)
         elif verdict.dest == Dest.SYNC:
             stamp = sum(1 for when in self.posted_enq_cycles[side] if when < self.now)
-            self.sync.request(side, tlp, self.rx_serial[side], self.now, stamp)
+            self.sync.request(side, tlp, self.rx_serial[side], self.now, stamp, optional=optional)
             if self.down[side]:
                 self.sync.drop_side(side)
         elif verdict.dest == Dest.CROSS:

@@ -595,3 +595,75 @@ def test_random_doorbell_faults_are_caught():
     assert sum(dropped) >= 6, dropped
     early = [bool(run_doorbells(seed, early=True)[0]) for seed in range(8)]
     assert all(early), early
+
+
+# Link drops of the requester
+def orphaned_fetchadds(model, count, cycle=2):
+    model.rx(0, mem_write(SYNC + 0x100, (1000).to_bytes(8, "little"), HOST_A), BAR_SYNC, cycle=1)
+    requests = [fetchadd(0x100, index + 1, index) for index in range(count)]
+    for request in requests:
+        model.rx(0, request, BAR_SYNC, cycle=cycle)
+    model.link_down(0, cycle=cycle + 10)
+    model.link_up(0, cycle=cycle + 26)
+    return requests
+
+
+def test_orphaned_atomics_still_run():
+    model = new_model()
+    orphaned_fetchadds(model, 4)
+    model.side_back(0, cycle=40)
+    read = mem_read(SYNC + 0x100, 8, HOST_A, tag=9)
+    model.rx(0, read, BAR_SYNC, cycle=41)
+    read_back(model, 0, read, (1010).to_bytes(8, "little"), cycle=50)
+    assert model.finish(60) == []
+
+
+def test_orphaned_atomic_lost_is_caught():
+    model = new_model()
+    orphaned_fetchadds(model, 4)
+    model.side_back(0, cycle=40)
+    read = mem_read(SYNC + 0x100, 8, HOST_A, tag=9)
+    model.rx(0, read, BAR_SYNC, cycle=41)
+    read_back(model, 0, read, (1006).to_bytes(8, "little"), cycle=50)
+    assert any("no order" in problem for problem in model.finish(60))
+
+
+def test_orphaned_completion_is_caught():
+    model = new_model()
+    requests = orphaned_fetchadds(model, 2)
+    model.side_back(0, cycle=40)
+    answer(model, 0, requests[0], 1000, 45)
+    assert any("none expected" in problem for problem in model.finish(60))
+
+
+def test_orphaned_register_read_is_caught():
+    model = new_model()
+    read = mem_read(0x100, 4, HOST_A, tag=3)
+    model.rx(0, read, BAR_REGS, cycle=2)
+    model.link_down(0, cycle=10)
+    model.link_up(0, cycle=26)
+    model.side_back(0, cycle=40)
+    cpl = completion(read, BDF[0], data=bytes(4), byte_count=4, lower_addr=0)
+    model.tx(0, cpl, cycle=45)
+    assert any("none expected" in problem for problem in model.finish(60))
+
+
+def test_request_in_down_state_may_go_unanswered():
+    model = new_model()
+    orphaned_fetchadds(model, 2)
+    early = fetchadd(0x100, 100, 20)
+    model.rx(0, early, BAR_SYNC, cycle=30)
+    model.side_back(0, cycle=40)
+    late = mem_read(SYNC + 0x200, 8, HOST_A, tag=21)
+    model.rx(0, late, BAR_SYNC, cycle=41)
+    read_back(model, 0, late, bytes(8), cycle=50)
+    assert model.finish(60) == []
+
+
+def test_request_after_side_back_must_be_answered():
+    model = new_model()
+    orphaned_fetchadds(model, 2)
+    model.side_back(0, cycle=40)
+    late = mem_read(SYNC + 0x200, 8, HOST_A, tag=21)
+    model.rx(0, late, BAR_SYNC, cycle=41)
+    assert any("not sent" in problem for problem in model.finish(60))

@@ -288,6 +288,7 @@ class MixBase(AtomicBase):
             await self.cycles(20)
         else:
             raise AssertionError(f"side {side} stayed in its down state (STATUS of {live} {status:#x})")
+        self.model.side_back(side, cycle=self.cycle)
         self.silent.discard(side)
         self.open_since = None
 
