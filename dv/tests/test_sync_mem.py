@@ -531,7 +531,7 @@ class SyncPoisonedMalformed(SyncBase):
 class SyncLinkDown(SyncBase):
     """Each side's link drops while its host's FetchAdds and reads are in the memory's pipeline.
     The other host goes on, the dropped host gets none of its old completions, and the counter
-    ends between the completed and the accepted FetchAdds."""
+    ends with every accepted FetchAdd, answered or not."""
 
     async def scenario(self):
         await self.prepare()
@@ -572,7 +572,7 @@ class SyncLinkDown(SyncBase):
         value = await self.value("a", HOT_OFFSET)
         for side, shift in (("a", 0), ("b", 32)):
             count = value >> shift & 0xFFFF_FFFF
-            assert completed[side] <= count <= accepted[side], \
+            assert count == accepted[side], \
                 f"host {side}: counter holds {count} FetchAdds, {completed[side]} completed and {accepted[side]} accepted"
         self.detach()
         await self.quiet()
