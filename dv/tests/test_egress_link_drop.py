@@ -5,7 +5,7 @@ from bench import case, random_bytes
 from test_posted import WIN_OFFSET, PostedBase
 
 LONG_OFFSET = 0x2000
-LEAD_OFFSET = 0x1F00
+LEAD_OFFSET = 0x1000
 AFTER_OFFSET = 0x4000
 SLACK = 3
 
@@ -22,6 +22,8 @@ class EgressDropBase(PostedBase):
 
     segment = 0
     backpressure = False
+    lead_bytes = 512
+    prehold = False
     host_options = {"a": {"max_payload": 2}, "b": {"max_payload": 2}}
     # payload bytes, cycles from the first beat to the drop, cycles down, RX stall of the source
     plan = [(184, 0, 60, None), (184, 1, 60, None), (184, 2, 60, None), (512, 1, 60, None), (512, 4, 60, None),
@@ -46,12 +48,13 @@ class EgressDropBase(PostedBase):
 
             # the long write, behind a short one that ends in segment 0 for segment 1
             if self.segment:
-                ctl_a.tx_backpressure = Policy(self.rng, 1.0, 1)
-                self.post("b", LEAD_OFFSET, random_bytes(self.rng, 68))
+                if self.prehold:
+                    ctl_a.tx_backpressure = Policy(self.rng, 1.0, 1)
+                self.post("b", LEAD_OFFSET, random_bytes(self.rng, self.lead_bytes))
             tlp = self.window_write_tlp("b", WIN_OFFSET + LONG_OFFSET, random_bytes(self.rng, size))
             write = self.send("b", tlp, bar=2, stall=stall)
             payload = bytes(tlp.data)
-            if self.segment:
+            if self.segment and self.prehold:
                 await self.env.engine.wait_until(ctl_b.rx_idle_now, 2000)
                 await self.cycles(20)
                 ctl_a.tx_backpressure = Policy(self.rng, 0.0, 1)

@@ -204,6 +204,7 @@ class LocalOrphansPacedReturn(OrphanBase):
         await self.setup()
         problems = []
         for side in ("b", "a"):
+            logged = len(problems)
             ctl = self.env.ctl[side]
             collector = self.collect[side]
             ctl.tx_backpressure = Policy(self.rng, 1.0, 1)
@@ -245,7 +246,7 @@ class LocalOrphansPacedReturn(OrphanBase):
             if leaked:
                 problems.append(f"side {side}: old requests answered: tags {leaked}")
             self.counter[side] = expected
-            for problem in problems:
+            for problem in problems[logged:]:
                 self.log.error("%s", problem)
             await self.env.quiesce(timeout=40000)
         self.detach()
