@@ -169,6 +169,18 @@ module edy_tx_arb_chk
   a_down_no_start :
   assert property (@(posedge clk) disable iff (!armed)
     err_tx_down |-> !split_start && !drop_go && (starts == '0));
+  // From the second cycle of the down state the port only ends an open TLP
+  logic down_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) down_before <= 1'b0;
+    else down_before <= err_tx_down;
+  end
+
+  a_down_port_close :
+  assert property (@(posedge clk) disable iff (!armed)
+    err_tx_down && down_before && tx_ctl_valid |->
+      (tx_ctl_sop == '0) && (tx_ctl_eop == 2'b01) && (tx_ctl_nullify == 2'b01));
   a_idle_closed :
   assert property (@(posedge clk) disable iff (!armed) tx_err_idle |-> !open_valid && !in_tlp);
 

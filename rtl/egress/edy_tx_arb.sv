@@ -447,6 +447,8 @@ module edy_tx_arb
       .sched_pack_new1_s2  (new1_s2),
       .sched_pack_hdr_s2   (hdr_s2),
       .ctl_pack_ready      (ctl_tx_ready),
+      .cfg_pack_link_up    (cfg_tx.link_up),
+      .err_pack_down       (err_tx_down),
       .pack_ctl_valid      (tx_ctl_valid),
       .pack_ctl_data       (tx_ctl_data),
       .pack_ctl_sop        (tx_ctl_sop),

@@ -2,6 +2,8 @@
 // place, headers go over the first dwords of a starting TLP, and finished
 // beats wait in a short queue for the controller. The scheduler only
 // issues a beat when the queue has room for it and the beat before it.
+// While the side is down the queue is emptied unsent, and a TLP open at the
+// port is ended by a nullified beat of our own.
 module edy_tx_pack
   import edy_pkg::*;
   import edy_tx_pkg::*;
@@ -16,6 +18,8 @@ module edy_tx_pack
     input  row_t                             sched_pack_new1_s2,
     input  logic         [ N_HDR-1:0][127:0] sched_pack_hdr_s2,
     input  logic                             ctl_pack_ready,
+    input  logic                             cfg_pack_link_up,
+    input  logic                             err_pack_down,
     output logic                             pack_ctl_valid,
     output logic         [BEAT_W-1:0]        pack_ctl_data,
     output logic         [ N_SEG-1:0]        pack_ctl_sop,
@@ -123,19 +127,69 @@ module edy_tx_pack
       .fifo_count(out_count)
   );
 
-  // Entries without data only carry posted progress and leave at once
-  assign out_pop = !out_empty && (!head.has_data || ctl_pack_ready);
+  // Down state. The controller keeps ready high only while link_up is low,
+  // and the queue may hold four beats, so the queue's beats could still end
+  // the open TLP, or start new ones, long after a short drop. We therefore
+  // see the fall of link_up ourselves, in the same cycle as the error unit,
+  // and from the next cycle on the port only closes. The closing beat is all
+  // constants, so it stays stable when the link is back and ready is low.
+  logic link_up_q;
+  logic down_q;
 
-  assign pack_ctl_valid = !out_empty && head.has_data;
-  assign pack_ctl_data = head.data;
-  assign pack_ctl_sop = head.sop & {N_SEG{pack_ctl_valid}};
-  assign pack_ctl_eop = head.eop & {N_SEG{pack_ctl_valid}};
-  assign pack_ctl_eop_dw = head.eop_dw;
-  assign pack_ctl_nullify = head.nullify & {N_SEG{pack_ctl_valid}};
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_q <= 1'b0;
+      down_q    <= 1'b0;
+    end else begin
+      link_up_q <= cfg_pack_link_up;
+      down_q    <= err_pack_down || (link_up_q && !cfg_pack_link_up);
+    end
+  end
+
+  // TLP open at the port
+  logic port_open;
+  logic port_open_next;
+
+  always_comb begin
+    if (pack_ctl_sop[1]) port_open_next = !pack_ctl_eop[1];
+    else if (pack_ctl_eop != '0) port_open_next = 1'b0;
+    else port_open_next = port_open || pack_ctl_sop[0];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_open <= 1'b0;
+    end else if (pack_ctl_valid && ctl_pack_ready) begin
+      port_open <= port_open_next;
+    end
+  end
+
+  // Entries without data only carry posted progress and leave at once. While
+  // down every entry leaves unsent.
+  assign out_pop = !out_empty && (down_q || !head.has_data || ctl_pack_ready);
+
+  always_comb begin
+    if (down_q) begin
+      pack_ctl_valid   = port_open;
+      pack_ctl_data    = '0;
+      pack_ctl_sop     = '0;
+      pack_ctl_eop     = {1'b0, port_open};
+      pack_ctl_eop_dw  = '0;
+      pack_ctl_nullify = {1'b0, port_open};
+    end else begin
+      pack_ctl_valid   = !out_empty && head.has_data;
+      pack_ctl_data    = head.data;
+      pack_ctl_sop     = head.sop & {N_SEG{pack_ctl_valid}};
+      pack_ctl_eop     = head.eop & {N_SEG{pack_ctl_valid}};
+      pack_ctl_eop_dw  = head.eop_dw;
+      pack_ctl_nullify = head.nullify & {N_SEG{pack_ctl_valid}};
+    end
+  end
+
   assign pack_posted_sent = out_pop ? head.posted_ends : 2'd0;
 
   assign pack_sched_room = (out_count + COUNT_W'(sched_pack_valid_s2)) < COUNT_W'(OUT_DEPTH);
-  assign pack_empty = out_empty && !sched_pack_valid_s2;
+  assign pack_empty = out_empty && !sched_pack_valid_s2 && !port_open;
 
   logic unused_lane;
   assign unused_lane = ^{out_full, lane1.used, lane1.sop, lane1.use_carry};
