@@ -200,13 +200,30 @@ Its own rows decide how it ends:
 Link down
 ---------
 
-While ``err_tx_down`` is high the egress starts no TLP. An open TLP ends in the next beat with
-``eop`` at dword 0 of segment 0 and ``nullify``. The heads of the request and completion sources
+While ``err_tx_down`` is high the scheduler starts no TLP, and it ends its own open TLP in the next
+beat with ``eop`` at dword 0 of segment 0 and ``nullify``. That beat still queues behind up to four
+beats in the packer, and the controller keeps ``ready`` high only while ``link_up`` is low, so after
+a drop of one cycle a stalled queue could end the TLP without ``nullify`` many cycles later. The
+packer therefore watches the fall of ``link_up`` itself and is down from the next cycle, the one in
+which ``err_tx_down`` rises, until a cycle after ``err_tx_down`` falls. While it is down it empties
+its queue unsent and offers nothing but a closing beat for a TLP open at the port (``eop`` and
+``nullify`` in segment 0, ``eop`` at dword 0, data zero). That beat is made of constants, so it
+stays stable while ``ready`` is low. At the port this holds from the first cycle after the one in
+which ``link_up`` falls, three cycles inside the bound of the interface specification.
+
+For example, a 46-dword write starts in a beat and the controller then stalls, so its other three
+beats wait in the queue. ``link_up`` is low for one cycle, in which the controller takes the
+second beat, and ``ready`` is low again when the link is back. The closing beat is offered from the
+next cycle and ends the write with ``nullify`` when the controller takes it. The third and
+fourth beats are dropped.
+
+The heads of the request and completion sources
 and of the atomic engine are popped and dropped (the rows of either completion source too), one
 per source per cycle, and the abort queue drops two per cycle. The crossing posted source is not popped, because the far ordering queue flushes it, and
 its entries already in our head queue are dropped. ``tx_posted_sent`` follows ``oq_tx_seq_count``
 of the far queue, and the next two expected sequence numbers follow ``oq_tx_seq_next`` and
-``oq_tx_seq_after``, so they agree again when the side comes back. ``tx_err_idle`` is high when no TLP is open and the beat queue is empty.
+``oq_tx_seq_after``, so they agree again when the side comes back. ``tx_err_idle`` is high when no
+TLP is open in the scheduler or at the port and the beat queue is empty.
 
 Local completer
 ---------------
@@ -274,6 +291,11 @@ the writes that had left before it, and every TLP against the credits.
      - down in mid-TLP, discards, then fresh traffic
    * - ``test_link_down_completion``
      - down with a long completion open, its rows drained
+   * - ``test_link_down_open_write``
+     - a write open in segment 0 or 1 at a fall of ``link_up``: a 128-dword one with ``ready`` high,
+       and a 46-dword one whose other beats wait in the queue, with a one-cycle drop and ``ready``
+       low after it. It must end with ``nullify`` and nothing may start from the fourth cycle
+       after the fall, then fresh traffic follows
    * - ``test_reset_mid_traffic``
      - reset in mid-traffic and traffic from the first cycle after it
    * - ``test_random_mix``

@@ -390,6 +390,88 @@ async def test_link_down_completion(dut):
     await drain(env)
 
 
+# Cycles from the fall of link_up to the first beat that must obey the down rules
+DOWN_BOUND = 4
+
+
+@cocotb.test()
+@cocotb.parametrize(backpressure=[False, True], segment=[0, 1])
+async def test_link_down_open_write(dut, backpressure, segment):
+    """Link drop with a write open: it ends nullified and nothing starts after the bound.
+
+    Without backpressure a 128-dword write is open and the link stays down for six cycles. With
+    backpressure the controller stalls until the drop, so the beat queue holds the rest of a
+    46-dword write, and the link is down for one cycle only, after which ready is low again.
+    """
+    env = await start(dut, seed=27 + 2 * segment + int(backpressure))
+    rng = env.rng
+
+    # A one-dword atomic engine write puts the long write into segment 1
+    if segment:
+        env.add_posted(0x4000, payload(rng, 1), source="atm", tag=1)
+    length = 46 if backpressure else 128
+    env.add_posted(0x30_0014, payload(rng, length), tag=2)
+    write_wire = env.expect["P"][-1]
+    starts = 1 + segment
+    for _ in range(20):
+        await env.step()
+        if len(env.starts) == starts:
+            break
+    assert len(env.starts) == starts, f"the write did not start: {env.starts}"
+    first_beat, first_segment, start_cycle = env.starts[-1]
+    assert first_segment == segment, f"the write started in segment {first_segment}"
+    if backpressure:
+        env.ready_prob = 0.0
+        await env.step(8)
+
+    # Ready cycles of the controller from the fall on, by the plan below
+    down_cycles = 1 if backpressure else 6
+    stall_after = 6 if backpressure else 0
+    plan = [True] * down_cycles + [False] * stall_after + [True] * 40
+    first_ready_late = next(index for index in range(DOWN_BOUND, len(plan)) if plan[index])
+
+    # The rules: a write that cannot end on the beats taken before the bound ends nullified
+    beats_needed = (8 * segment + 3 + length + 15) // 16
+    taken = env.beats - first_beat
+    assert taken + sum(plan[:DOWN_BOUND]) < beats_needed, "the write could end in time"
+    write_wire.nullify = True
+
+    # link_up falls, and the down state follows a cycle later as at the top
+    fall = env.cycle
+    for index, ready in enumerate(plan):
+        env.link_up = index >= down_cycles
+        env.ready_prob = 1.0 if ready else 0.0
+        await env.step()
+        env.down = True
+        # The far queue flushes its own writes
+        if index == 4:
+            env.oq_headers.clear()
+            env.oq_rows.clear()
+
+    ends = [end for end in env.ends if end[0] == start_cycle]
+    assert ends, "the open write never ended"
+    _, end_cycle, nullified = ends[0]
+    assert end_cycle <= fall + first_ready_late, f"the write ended {end_cycle - fall} cycles after the drop"
+    assert nullified or end_cycle < fall + DOWN_BOUND, "the write ended without nullify"
+    late = [entry for entry in env.starts if entry[2] >= fall + DOWN_BOUND]
+    assert not late, f"TLPs started after the drop: {late}"
+    assert env.open_tlp is None, "a TLP was left open at the port"
+    assert int(dut.tx_err_idle.value) == 1, "egress not idle while down"
+    env.check_clean()
+    assert not env.pending(), f"TLPs never sent: { {k: len(v) for k, v in env.expect.items()} }"
+
+    # Back up: nothing of the old beats may follow the new traffic
+    env.down = False
+    env.ready_prob = 0.6
+    await env.step(2)
+    for index in range(12):
+        addr, data, first_be, last_be = random_write(env, rng)
+        env.add_posted(addr, data, first_be, last_be, tag=index)
+        env.add_request(0xD000 + 64 * index, tag=index)
+        await env.step(rng.randint(0, 2))
+    await drain(env)
+
+
 @cocotb.test()
 async def test_abort_pairs(dut):
     """A burst of aborts leaves two per beat, ahead of waiting writes and completions"""

@@ -136,6 +136,8 @@ class Env:
         self.beats_two_aborts = 0
         self.abort_cycles = []
         self.starts = []
+        self.ends = []
+        self.open_start = None
         self.seen = []
         self.consumed = {"P": [0, 0], "NP": [0, 0], "CPL": [0, 0]}
         self.errors = []
@@ -251,7 +253,8 @@ class Env:
     def drive(self):
         dut = self.dut
         dut.rst_n.value = int(not self.in_reset)
-        self.ready_now = self.down or self.rng.random() < self.ready_prob
+        # The controller keeps ready high while its link is down
+        self.ready_now = not self.link_up or self.rng.random() < self.ready_prob
         dut.ctl_tx_ready.value = int(self.ready_now)
         dut.ctl_tx_credit.value = self.credit_value()
         dut.cfg_tx.value = self.cfg_value()
@@ -382,6 +385,7 @@ class Env:
                 if self.open_tlp is not None:
                     self.errors.append(f"cycle {self.cycle}: sop in segment {seg} inside an open TLP")
                 self.open_tlp = []
+                self.open_start = self.cycle
                 self.starts.append((self.beats - 1, seg, self.cycle))
             if self.open_tlp is None:
                 if (eop >> seg) & 1:
@@ -390,6 +394,7 @@ class Env:
             if (eop >> seg) & 1:
                 self.open_tlp += words[base:base + last + 1]
                 finished.append((self.open_tlp, bool((nullify >> seg) & 1)))
+                self.ends.append((self.open_start, self.cycle, bool((nullify >> seg) & 1)))
                 self.open_tlp = None
             else:
                 self.open_tlp += words[base:base + 8]
