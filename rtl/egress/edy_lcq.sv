@@ -4,6 +4,8 @@
 // at every piece boundary of the requester's Max_Payload_Size and RCB. A step
 // that reads data first reserves its row in the row queue, so the data always
 // has room and the register file and the memory never wait on the egress.
+// Requests of a link that went down are still performed, but their headers
+// and rows are dropped here instead of being handed to the egress.
 module edy_lcq
   import edy_pkg::*;
   import edy_sync_pkg::*;
@@ -14,6 +16,8 @@ module edy_lcq
     input  logic                       rst_n,
     input  logic                       oq_lcq_np_valid,
     input  np_req_t                    oq_lcq_np,
+    input  logic      [           1:0] oq_lcq_np_enq,
+    input  logic                       err_lcq_down,
     input  logic                       regs_lcq_rd_valid,
     input  logic      [REG_DATA_W-1:0] regs_lcq_rd_data,
     input  logic                       sync_lcq_ready,
@@ -32,7 +36,8 @@ module edy_lcq
     output logic                       lcq_tx_cpl_valid,
     output cpl_out_t                   lcq_tx_cpl,
     output logic      [           1:0] lcq_tx_row_valid,
-    output row_t      [           1:0] lcq_tx_row
+    output row_t      [           1:0] lcq_tx_row,
+    output logic                       lcq_err_flush_done
 );
 
   localparam int unsigned SYNC_ADDR_W = $clog2(SYNC_KIB * 1024);
@@ -41,6 +46,8 @@ module edy_lcq
   localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1);
   localparam int unsigned REG_DEPTH = ROW_DEPTH;
   localparam int unsigned PAGE_ROW_W = 6;
+  localparam int unsigned OPEN_W = $clog2(NPH_ADV + 4);
+  localparam int unsigned TALLY_W = 7;
 
   typedef enum logic [1:0] {
     CMD_REJECT   = 2'd0,
@@ -272,6 +279,35 @@ module edy_lcq
       .queue_head (cmd)
   );
 
+  // Orphans of a link drop
+  // A request is an orphan when it entered the local queue of the ordering
+  // queue in or before the last cycle with err_lcq_down high. From that queue
+  // to the step that ends it, requests stay in order, so the orphans are
+  // always the oldest ones and we only count them, as the lock stage does.
+  // The queue holds at most NPH_ADV requests, and three more wait here.
+  logic [OPEN_W-1:0] open_q;
+  logic [OPEN_W-1:0] open_next;
+  logic [OPEN_W-1:0] orphan_q;
+  logic              step_orphan;
+
+  assign open_next = open_q + OPEN_W'(oq_lcq_np_enq[0]) + OPEN_W'(oq_lcq_np_enq[1]) - OPEN_W'(cmd_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q   <= '0;
+      orphan_q <= '0;
+    end else begin
+      open_q <= open_next;
+      if (err_lcq_down) begin
+        orphan_q <= open_next;
+      end else if (cmd_pop && orphan_q != '0) begin
+        orphan_q <= orphan_q - 1'b1;
+      end
+    end
+  end
+
+  assign step_orphan = err_lcq_down || (orphan_q != '0);
+
   // Walk state of a memory read
   logic                   walking_q;
   logic [ PAGE_ROW_W-1:0] row_q;
@@ -405,9 +441,46 @@ module edy_lcq
       .fifo_count(hdr_count)
   );
 
-  assign lcq_tx_cpl_valid = !hdr_empty;
+  // Orphan headers at the front of the queue. A push takes the mark of its
+  // step, and every header queued in a down cycle is marked, so the marked
+  // ones are always the oldest and a count of them is enough.
+  logic [2:0] hdr_orphans_q;
+  logic [2:0] hdr_count_next;
+  logic       head_orphan;
+  logic       hdr_give;
+  logic       hdr_drop;
+
+  assign hdr_count_next = hdr_count + 3'(hdr_push) - 3'(hdr_pop);
+  assign head_orphan = err_lcq_down || (hdr_orphans_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_orphans_q <= '0;
+    end else if (err_lcq_down) begin
+      hdr_orphans_q <= hdr_count_next;
+    end else begin
+      hdr_orphans_q <= hdr_orphans_q + 3'(hdr_push && step_orphan) - 3'(hdr_drop);
+    end
+  end
+
+  // An orphan header is dropped only once the egress has taken every row it
+  // is owed, because the rows of the dropped one come next in the row queue
+  logic [TALLY_W-1:0] owed_rows_q;
+  logic [TALLY_W-1:0] drop_rows_q;
+  logic [TALLY_W-1:0] head_rows;
+
+  assign lcq_tx_cpl_valid = !hdr_empty && !head_orphan;
   assign lcq_tx_cpl = hdr_head;
-  assign hdr_pop = lcq_tx_cpl_valid && tx_lcq_cpl_ready;
+  assign hdr_give = lcq_tx_cpl_valid && tx_lcq_cpl_ready;
+  assign hdr_drop = !hdr_empty && head_orphan && (owed_rows_q == '0);
+  assign hdr_pop = hdr_give || hdr_drop;
+
+  // Rows of the head completion, ((lower address mod 64) + bytes + 63) / 64
+  always_comb begin
+    logic [12:0] span;
+    span = 13'(hdr_head.hdr.addr[5:0]) + {length_dw(hdr_head.hdr.length), 2'b00} + 13'd63;
+    head_rows = hdr_head.hdr.fmt[1] ? TALLY_W'(span >> 6) : '0;
+  end
 
   // Data in flight from each source. A source starts only when the other has
   // nothing in flight, so rows reach the row queue in step order.
@@ -416,9 +489,10 @@ module edy_lcq
   logic [ROW_COUNT_W-1:0] rows_held_q;
   logic                   sync_issue;
   logic [            1:0] row_pops;
+  logic [            1:0] row_pop;
 
   assign sync_issue = lcq_sync_valid;
-  assign row_pops   = 2'(tx_lcq_row_pop[0]) + 2'(tx_lcq_row_pop[1]);
+  assign row_pops   = 2'(row_pop[0]) + 2'(row_pop[1]);
   assign regs_idle  = (regs_open_q == '0);
   assign sync_idle  = (sync_open_q == '0);
   assign rows_room  = (rows_held_q < ROW_COUNT_W'(ROW_DEPTH));
@@ -460,6 +534,8 @@ module edy_lcq
   logic                   row_push;
   row_t                   row_in;
   logic [ROW_COUNT_W-1:0] row_count;
+  logic [            1:0] row_valid;
+  logic [            1:0] drop_pop;
 
   assign row_push = regs_lcq_rd_valid || sync_lcq_rd_valid;
   assign row_in = regs_lcq_rd_valid ? row_t'(regs_lcq_rd_data) << (32 * regs_dw) : sync_lcq_rd_row;
@@ -473,16 +549,51 @@ module edy_lcq
       .fifo_clear     (1'b0),
       .fifo_push      (row_push),
       .fifo_wdata     (row_in),
-      .fifo_pop       (tx_lcq_row_pop),
-      .fifo_head_valid(lcq_tx_row_valid),
+      .fifo_pop       (row_pop),
+      .fifo_head_valid(row_valid),
       .fifo_head      (lcq_tx_row),
       .fifo_count     (row_count)
   );
 
+  // Rows of dropped headers leave at the front, up to two a cycle, and the
+  // egress sees no row until they are gone
+  assign drop_pop[0] = row_valid[0] && (drop_rows_q != '0);
+  assign drop_pop[1] = row_valid[1] && (drop_rows_q > TALLY_W'(1));
+  assign lcq_tx_row_valid = (drop_rows_q == '0) ? row_valid : 2'b00;
+  assign row_pop = tx_lcq_row_pop | drop_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_rows_q <= '0;
+      drop_rows_q <= '0;
+    end else begin
+      owed_rows_q <= owed_rows_q + (hdr_give ? head_rows : '0)
+          - TALLY_W'(tx_lcq_row_pop[0]) - TALLY_W'(tx_lcq_row_pop[1]);
+      drop_rows_q <= drop_rows_q + (hdr_drop ? head_rows : '0)
+          - TALLY_W'(drop_pop[0]) - TALLY_W'(drop_pop[1]);
+    end
+  end
+
+  // Flush toward a down side. The egress drops what it was given, and once
+  // it owes us no rows it holds at most its two data-less heads, which it
+  // drops one a cycle, so we wait three quiet cycles.
+  logic [1:0] quiet_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '0;
+    end else if (owed_rows_q != '0 || hdr_give) begin
+      quiet_q <= '0;
+    end else if (quiet_q != 2'd3) begin
+      quiet_q <= quiet_q + 1'b1;
+    end
+  end
+
+  assign lcq_err_flush_done = (quiet_q == 2'd3);
+
   logic unused_inputs;
   assign unused_inputs = ^{
     req_bytes[12],
-    hdr_count,
     regs_dw_full,
     regs_dw_empty,
     regs_dw_count,

@@ -40,6 +40,7 @@ module edy_ord_queue
     output np_req_t                           oq_trk_np,
     output logic        [           1:0]      oq_trk_np_enq,
     output logic                              oq_lcq_np_valid,
+    output logic        [           1:0]      oq_lcq_np_enq,
     output np_req_t                           oq_lcq_np,
     output logic        [           1:0]      oq_trk_inflight_inc,
     output logic        [           1:0][2:0] oq_trk_inflight_win,
@@ -380,6 +381,7 @@ module edy_ord_queue
   );
 
   assign oq_trk_np_enq = cross_np_lane;
+  assign oq_lcq_np_enq = local_np_lane;
 
   // Window in-flight counts of accepted crossing requests
   always_comb begin

@@ -17,6 +17,7 @@ module edy_err
     input  logic                      oq_err_flush_done,
     input  logic                      trk_err_flush_done,
     input  logic                      tx_err_idle,
+    input  logic                      lcq_err_flush_done,
     output logic     [REG_DATA_W-1:0] err_regs_rdata,
     output logic                      err_down,
     output logic                      err_msix_req
@@ -346,7 +347,7 @@ module edy_err
         SIDE_DOWN_ENTER: state_q <= SIDE_DOWN;
         SIDE_DOWN: begin
           if (cfg_err_link_up && oq_err_flush_done && trk_err_flush_done && tx_err_idle &&
-              down_cycles_q == DOWN_COUNT_W'(DOWN_MIN_CYCLES)) begin
+              lcq_err_flush_done && down_cycles_q == DOWN_COUNT_W'(DOWN_MIN_CYCLES)) begin
             state_q <= SIDE_UP;
           end
         end

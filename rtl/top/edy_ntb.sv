@@ -332,6 +332,8 @@ module edy_ntb
   logic                                        oq_lcq_np_valid    [N_SIDE];
   np_req_t                                     oq_lcq_np          [N_SIDE];
   logic                                        lcq_oq_np_ready    [N_SIDE];
+  logic        [           1:0]                oq_lcq_np_enq      [N_SIDE];
+  logic                                        lcq_err_flush_done [N_SIDE];
   logic        [           1:0]                oq_trk_inflight_inc[N_SIDE];
   logic        [           1:0][WIN_IDX_W-1:0] oq_trk_inflight_win[N_SIDE];
   logic                                        trk_oq_age_tick    [N_SIDE];
@@ -462,6 +464,7 @@ module edy_ntb
         .oq_trk_np_enq      (oq_trk_np_enq[s]),
         .oq_lcq_np_valid    (oq_lcq_np_valid[s]),
         .oq_lcq_np          (oq_lcq_np[s]),
+        .oq_lcq_np_enq      (oq_lcq_np_enq[s]),
         .oq_trk_inflight_inc(oq_trk_inflight_inc[s]),
         .oq_trk_inflight_win(oq_trk_inflight_win[s]),
         .oq_seq_count       (oq_seq_count[s]),
@@ -535,6 +538,8 @@ module edy_ntb
         .rst_n            (rst_n),
         .oq_lcq_np_valid  (oq_lcq_np_valid[s]),
         .oq_lcq_np        (oq_lcq_np[s]),
+        .oq_lcq_np_enq    (oq_lcq_np_enq[s]),
+        .err_lcq_down     (err_down[s]),
         .regs_lcq_rd_valid(regs_lcq_rd_valid[s]),
         .regs_lcq_rd_data (regs_lcq_rd_data[s]),
         .sync_lcq_ready   (sync_lcq_ready[s]),
@@ -553,7 +558,8 @@ module edy_ntb
         .lcq_tx_cpl_valid (lcq_tx_cpl_valid[s]),
         .lcq_tx_cpl       (lcq_tx_cpl[s]),
         .lcq_tx_row_valid (lcq_tx_row_valid[s]),
-        .lcq_tx_row       (lcq_tx_row[s])
+        .lcq_tx_row       (lcq_tx_row[s]),
+        .lcq_err_flush_done(lcq_err_flush_done[s])
     );
 
     // Local posted FIFO head toward the register file or the memory
@@ -644,6 +650,7 @@ module edy_ntb
         .oq_err_flush_done (oq_err_flush_done[F]),
         .trk_err_flush_done(trk_err_flush_done[F]),
         .tx_err_idle       (tx_err_idle[s]),
+        .lcq_err_flush_done(lcq_err_flush_done[s]),
         .err_regs_rdata    (err_regs_rdata[s]),
         .err_down          (err_down[s]),
         .err_msix_req      (err_msix_req[s])

@@ -63,6 +63,7 @@ class Harness:
         self.events = {}
         self.link_up = [1, 1]
         self.flush_ok = [1, 1]
+        self.lcq_flush_ok = [1, 1]
         self.done_count = [0, 0]
         self.pending_reads = [None, None]
         self.seq_count = [0, 0]
@@ -127,6 +128,7 @@ class Harness:
         dut.oq_flush_done.value = ok
         dut.trk_flush_done.value = ok
         dut.tx_idle.value = ok
+        dut.lcq_flush_done.value = ok & (self.lcq_flush_ok[0] | self.lcq_flush_ok[1] << 1)
         dut.seq_count.value = self.seq_count[0] | self.seq_count[1] << 32
         dut.posted_sent.value = self.posted_sent[0] | self.posted_sent[1] << 32
         dut.msix_ready.value = 0 if reset else self.msix_ready[0] | self.msix_ready[1] << 1
@@ -427,6 +429,16 @@ async def test_down_state(dut):
     await harness.idle(3)
     assert dut.down.value.to_unsigned() == 0
     await harness.expect(0, 0x3100 + 4 * ERR_LINK_DOWN, 1)
+    # The local completer's flush holds the down state alone
+    harness.lcq_flush_ok = [0, 1]
+    harness.link_up = [0, 1]
+    await harness.cycle()
+    harness.link_up = [1, 1]
+    await harness.idle(30)
+    assert dut.down.value.to_unsigned() == 0b01, "left down before the local completer's flush"
+    harness.lcq_flush_ok = [1, 1]
+    await harness.idle(3)
+    assert dut.down.value.to_unsigned() == 0
 
 
 @cocotb.test()

@@ -60,6 +60,7 @@ class LcqBench:
         self.mps = mps
         self.rcb_128 = rcb_128
         self.requests = collections.deque()
+        self.unflagged = 0
         self.owed = collections.deque()
         self.reads = collections.deque()
         self.accesses = collections.deque()
@@ -81,6 +82,7 @@ class LcqBench:
         hdr = Header(fmt=0, typ=0, length=length & 0x3FF, addr=addr, req_id=0x4400 + tag,
                      tag=tag, first_be=first_be, last_be=last_be, tc=tag & 7, attr=(tag >> 3) & 7)
         self.requests.append((hdr, kind, dest, rej_status, operand))
+        self.unflagged += 1
 
     def read(self, addr, nbytes, tag=0):
         """Memory read of nbytes at byte address addr"""
@@ -139,6 +141,10 @@ class LcqBench:
         mps_code = {128: 0, 256: 1, 512: 2}[self.mps]
         dut.cfg_lcq.value = pack([(1, 1), (1, 1), (OWN_BDF, 16), (mps_code, 3), (2, 3), (int(self.rcb_128), 1),
                                   (1, 1), (1, 1)])
+        # Each request is flagged once as it enters the ordering queue
+        enq = min(self.unflagged, 2)
+        self.unflagged -= enq
+        dut.oq_lcq_np_enq.value = (1 << enq) - 1
         if self.requests:
             hdr, kind, dest, rej, operand = self.requests[0]
             dut.oq_lcq_np_valid.value = 1
