@@ -1,13 +1,16 @@
-# Synchronization memory unit tests on Verilator, at the default size and both ends of the range
+# Synchronization memory unit tests on Verilator, at the default size and both ends of the range,
+# and the local completers on the memory at the default size
 
 REPO := $(abspath ../../..)
 BUILD_DIR ?= $(REPO)/build/unit/sync_mem
-CONFIGS ?= kib128 kib16 kib256
+CONFIGS ?= kib128 kib16 kib256 lcq
 JOBS ?= 2
 
 KIB_kib128 := 128
 KIB_kib16 := 16
 KIB_kib256 := 256
+KIB_lcq := 128
+TB_lcq := lcq
 
 .PHONY: all $(CONFIGS)
 
@@ -17,7 +20,7 @@ all:
 # An old results file would let the simulator's makefile skip the run, so it goes first
 $(CONFIGS):
 	rm -f $(BUILD_DIR)/$@/results.xml
-	$(MAKE) -f $(CURDIR)/cocotb.mk SYNC_KIB=$(KIB_$@) \
+	$(MAKE) -f $(CURDIR)/cocotb.mk SYNC_KIB=$(KIB_$@) TB=$(or $(TB_$@),sync_mem) \
 	  SIM_BUILD=$(BUILD_DIR)/$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results.xml
 	python3 $(REPO)/dv/unit/np_track/check_results.py $(BUILD_DIR)/$@/results.xml
 
