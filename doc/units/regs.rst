@@ -88,10 +88,10 @@ Down state
 
 A fall of ``cfg_err_link_up`` logs a link-down event and raises ``err_down`` in the next cycle. The
 side leaves the down state once ``link_up`` is high again and the far ordering queue, the tracker
-of the path into this side and this side's egress report that they have flushed, and no earlier
-than 16 cycles after it entered. A request spends seven cycles in the ingress pipeline after its
+of the path into this side, this side's egress and its local completer report that they have
+flushed, and no earlier than 16 cycles after it entered. A request spends seven cycles in the ingress pipeline after its
 last beat, so a request whose TLP ended just before the fall still reaches the crossing queue
-while ``err_down`` is high, and the lock stage marks it as an orphan. A side whose link is low out
+while ``err_down`` is high, and the lock stage or the local completer marks it as an orphan. A side whose link is low out
 of reset is not in the down state, because no fall was seen.
 
 Doorbell unit
@@ -165,7 +165,8 @@ local_registers                every local register, owner answers merged in 64-
 posted_writes                  ``CPL_TIMEOUT`` (including zero), discarded and reserved writes
 error_log                      status, counters, masking, the first-error log and its order
 error_write_meets_read         an error write waits while reads hold the bus
-down_state                     down-state entry and exit, a one-cycle link bounce
+down_state                     down-state entry and exit, a one-cycle link bounce, the local
+                               completer's flush holding the down state alone
 counter_carry                  a count carried across 2^16 with six events a cycle
 doorbell_registers             rings, status clear and mask from both sides, the scratchpad 3
                                handshake, 32- and 64-bit accesses

@@ -160,6 +160,45 @@ The egress takes the headers from a four-entry queue and the rows from the row q
 per cycle. A completion with data has ((lower address mod 64, rounded down to a dword) + 4 x
 Length + 63) / 64 rows, and a data-less one has none. Rows may follow after the header was taken.
 
+Link drops
+----------
+
+When a host's link drops, its requests to BAR0 and BAR4 that were already received must still be
+performed in order, so that an AtomicOp among them changes the memory, but none of them may be
+answered, even after the link has come back. We let the walker perform them as usual and drop their
+completions in the completer, which also frees the header and row room they took.
+
+A request belongs to the old link when it entered the local non-posted queue of the ordering queue
+in or before the last cycle with ``err_lcq_down`` high. The ordering queue flags every request that
+enters that queue (``oq_lcq_np_enq``), and from there to the step that ends it the requests stay in
+order. The orphans are therefore always the oldest ones, and, as in the lock stage, a count of them
+is enough. ``open_q`` counts the requests between their entry and their last step. In every cycle
+with ``err_lcq_down`` high the orphan count is set to ``open_q`` (with this cycle's entries and
+ends), and each end of a request lowers it by one. A step is an orphan when the count is not zero
+or the side is down in that cycle. The queue never holds more than ``NPH_ADV`` requests and three
+more wait in the completer, so both counts are 7 bits wide.
+
+The header queue keeps a count of its own orphans at its front. A header takes the mark of the step
+that made it, and every queued header is marked in a down cycle. An orphan header is never offered
+to the egress. We drop it ourselves, once the egress has taken every row of the headers it was
+given, because the rows of the dropped header come next in the row queue. Its row count, by the
+formula above, then goes into a drop count, and rows leave the front of the row queue at up to two
+per cycle while the egress sees none. Headers given after a drop have their rows behind the
+dropped ones, so only the drop waits.
+
+The egress drops the completions it was given before the fall while its side is down, and it may
+wait for their rows. ``lcq_err_flush_done`` tells the error unit that the egress owes us no rows,
+and it stays low for three cycles after that so that the egress can drop its two data-less heads.
+The side leaves its down state only with it high, so no completion of the old link is left in the
+egress when new requests are answered.
+
+For example, host B has 12 register reads, 8 memory reads of 512 bytes and 20 FetchAdds to one
+word outstanding, the egress has stalled, and link B drops for 16 cycles. The header queue is
+marked at once and the 40 requests are counted as orphans. The walker goes on with them, and their
+headers and rows are dropped as fast as they are made. A register read that host B sends in the
+first cycle after the down state is not counted and is answered, the word has grown by exactly 20,
+and the completer takes four headers and eight rows again when the egress stalls.
+
 ================================  =========  ===================================================
 Port of edy_lcq                   Direction  Meaning
 ================================  =========  ===================================================
@@ -174,6 +213,9 @@ Port of edy_lcq                   Direction  Meaning
 ``lcq_tx_row_valid[1:0]``         out        payload rows at the front of the row queue
 ``lcq_tx_row[1:0]``               out        the rows, row 0 first
 ``tx_lcq_row_pop[1:0]``           in         rows taken, ``[1]`` only with ``[0]``
+``oq_lcq_np_enq[1:0]``            in         requests entering the local non-posted queue
+``err_lcq_down``                  in         the side is in its down state
+``lcq_err_flush_done``            out        nothing of the old link is left in the egress
 ================================  =========  ===================================================
 
 Verification
@@ -207,6 +249,27 @@ read_every_mask                    reads of every word span of a row
 the memory and the egress. It checks the header of every completion, the piece rules (byte
 count, lower address, Max_Payload_Size and RCB) at four size and RCB settings, the row data, the
 operands that reach the memory for every AtomicOp, and the old values against a serial replay.
+
+The ``lcq`` configuration of ``dv/unit/sync_mem`` puts both local completers on the memory, with
+stand-ins for the ordering queue, the register file and the egress, and holds a side down for 16
+cycles or more as the error unit does. The stand-in egress takes rows only for headers it was
+given and drops those while its side is down. The test marks every request that entered the queue
+in a down cycle and fails on any completion of such a request, on a request after the bounce that
+is not answered, and on any room of the completer left taken once it is empty. The bound checker
+keeps a scoreboard of the accepted requests with its own orphan marks and checks that each ends
+exactly once, at the egress when it is new and dropped when it is an orphan, that no request is
+open while the completer is empty, and that a header is dropped only when the egress owes nothing.
+
+=============================  ======================================================================
+Test (``lcq``)                 What it shows
+=============================  ======================================================================
+orphan_bounce_minimum          12 register reads, 8 reads of 512 bytes and 20 FetchAdds outstanding
+                               at a 16-cycle bounce: none answered, the request of the first cycle
+                               after is, the word grows by 20, four headers and eight rows again
+orphan_bounce_in_flight        24 bounces of 16 to 40 cycles in a mixed stream with the egress
+                               stalling, completions given with rows still owed, the other side busy
+orphan_every_cycle_of_a_walk   a bounce starting in each of 24 cycles of three long reads
+=============================  ======================================================================
 
 ==============================================  ==================================
 Measurement (``make -C dv/unit/sync_mem``)       Result

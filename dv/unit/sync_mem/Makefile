@@ -38,3 +38,13 @@ SIM_PARAMS := -GSYNC_KIB=128
 SIM_VARS := SYNC_KIB=128
 include $(REPO)/dv/unit/simulator.mk
 
+
+# sim-test also runs the local completer testbench on the same simulator
+ifeq ($(SIM_LCQ_DONE),)
+sim-test: sim-test-lcq
+endif
+
+.PHONY: sim-test-lcq
+sim-test-lcq:
+	$(MAKE) sim-test SIM_LCQ_DONE=1 SIM_DIR=$(BUILD_DIR)/lcq/simulator SIM_TOP=edy_lcq_tb \
+	  SIM_MODULES=test_lcq_orphan SIM_SOURCES="$(addprefix $(REPO)/,$(LCQ_TB_SOURCES))"

@@ -70,7 +70,8 @@ and the testbench in `doc/testbench.rst`.
   cycles on one word.
 - Local completer per side: register reads, memory reads split to max payload
   size on the RCB, AtomicOp completions and error responses, in request order,
-  with room reserved before each access.
+  with room reserved before each access, and the requests of a dropped link
+  performed but never answered.
 - Doorbells, scratchpads and MSI-X: 32 doorbell bits and 16 scratchpads each
   way, one pending flag per vector with merging, stamps so that a request never
   overtakes the writes before its ring, the error vector.
@@ -274,9 +275,10 @@ Each line gives the issue and its reason.
   The lock-stage proof is bounded at depth 14.
 - A timeout abort waits for its log only once 65,535 timeout logs of one
   source are pending (stated in the interface specification).
-- Local BAR0 and BAR4 requests of a host whose link dropped are not marked as
-  orphans, so a completion made after the side left its down state can reach
-  the new link. The orphan rule is stated for requests through a window only.
+- The local completer reports its flush after a link drop three cycles after
+  the egress owes it no rows, which counts on the egress holding at most two
+  local completion headers, so a deeper head queue in the egress needs a longer
+  wait there.
 - A write to `ERR_STATUS`, `ERR_FIRST` or `ERR_COUNT` takes effect when it
   leaves the local posted FIFO, so an error of a TLP that arrived just behind
   the write can be logged first and then cleared by it (stated in the
