@@ -475,10 +475,10 @@ module edy_lcq
   assign hdr_drop = !hdr_empty && head_orphan && (owed_rows_q == '0);
   assign hdr_pop = hdr_give || hdr_drop;
 
-  // Rows of the head completion, ((lower address mod 64) + bytes + 63) / 64
+  // Rows of the head completion, from the dword of its lower address
   always_comb begin
     logic [12:0] span;
-    span = 13'(hdr_head.hdr.addr[5:0]) + {length_dw(hdr_head.hdr.length), 2'b00} + 13'd63;
+    span = 13'({hdr_head.hdr.addr[5:2], 2'b00}) + {length_dw(hdr_head.hdr.length), 2'b00} + 13'd63;
     head_rows = hdr_head.hdr.fmt[1] ? TALLY_W'(span >> 6) : '0;
   end
 

@@ -45,7 +45,7 @@ def data_rows(hdr):
     if not hdr["fmt"] & 0b010:
         return 0
     length = hdr["length"] or 1024
-    return ((hdr["addr"] & 0x3F) + 4 * length + 63) // 64
+    return ((hdr["addr"] & 0x3C) + 4 * length + 63) // 64
 
 
 class Request:
@@ -114,8 +114,18 @@ class Side:
         return self.send(KIND_MRD, DEST_REG, addr, 2 if wide else 1, last_be=0xF if wide else 0)
 
     def mem_read(self, addr, nbytes):
-        request = self.send(KIND_MRD, DEST_SYNC, addr, nbytes // 4, last_be=0xF if nbytes > 4 else 0)
+        """Memory read of nbytes at byte address addr, with the byte enables of PCIe"""
+        start = addr & ~3
+        end = addr + nbytes
+        length = (end - start + 3) // 4
+        first_be = (0xF << (addr & 3)) & 0xF
+        last_be = 0xF >> (3 - ((end - 1) & 3))
+        if length == 1:
+            first_be &= last_be
+            last_be = 0
+        request = self.send(KIND_MRD, DEST_SYNC, start, length, first_be=first_be, last_be=last_be)
         request.bytes_left = nbytes
+        request.byte_addr = addr
         return request
 
     def fetch_add(self, addr, operand=1):
@@ -221,8 +231,12 @@ class Side:
         elif request.dest == DEST_SYNC and request.kind == KIND_FETCHADD:
             request.result = int.from_bytes(data[:8], "little")
         elif request.dest == DEST_SYNC:
-            request.payload += data
-            request.bytes_left -= len(data)
+            first = hdr["addr"] & 3
+            count = min(request.bytes_left, len(data) - first)
+            if hdr["byte_count"] != request.bytes_left & 0xFFF:
+                self.errors.append(f"{where}: byte count {hdr['byte_count']}, {request.bytes_left} to come")
+            request.payload += data[first:first + count]
+            request.bytes_left -= count
             last = request.bytes_left <= 0
         elif hdr["cpl_status"] != request.rej_status or rows:
             self.errors.append(f"{where}: reject {hdr}")
@@ -425,8 +439,10 @@ async def test_orphan_bounce_in_flight(dut):
                 choice = rng.random()
                 if choice < 0.3:
                     entry.reg_read(0x3100 + 8 * rng.randrange(16), wide=rng.random() < 0.5)
-                elif choice < 0.55:
+                elif choice < 0.45:
                     entry.mem_read(REGION + 64 * rng.randrange(4), 64 * rng.randint(1, 4))
+                elif choice < 0.55:
+                    entry.mem_read(REGION + rng.randrange(256), rng.randint(1, 250))
                 elif choice < 0.85:
                     entry.fetch_add(COUNTER)
                     added += 1
@@ -457,7 +473,7 @@ async def test_orphan_bounce_in_flight(dut):
     assert len(answered) > 24, f"only {len(answered)} requests of side 1 answered"
     for side, request in bench.done:
         if request.dest == DEST_SYNC and request.kind == KIND_MRD and request.addr >= REGION:
-            offset = request.addr - REGION
+            offset = request.byte_addr - REGION
             assert request.payload == region[offset:offset + len(request.payload)], "region read differs"
     assert_room_free(bench)
 
