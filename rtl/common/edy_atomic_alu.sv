@@ -17,16 +17,14 @@ module edy_atomic_alu
     output logic                 alu_write
 );
 
-  localparam int unsigned BLOCK_W = 16;
-  localparam int unsigned N_BLOCK = 64 / BLOCK_W;
-
-  logic [    127:0]              size_mask;
-  logic [N_BLOCK-1:0][BLOCK_W:0] block_sum;
-  logic [N_BLOCK-1:0][BLOCK_W:0] block_sum_carry;
-  logic [  N_BLOCK:0]            carry;
-  logic [     63:0]              sum_wide;
-  logic [    127:0]              sum;
-  logic                          compare_equal;
+  logic [127:0] size_mask;
+  logic [ 32:0] sum_low;
+  logic [ 31:0] sum_high;
+  logic [ 31:0] sum_high_carry;
+  logic [ 63:0] sum_wide;
+  logic [ 31:0] sum_narrow;
+  logic [127:0] sum;
+  logic         compare_equal;
 
   always_comb begin
     case (alu_size)
@@ -36,30 +34,16 @@ module edy_atomic_alu
     endcase
   end
 
-  // FetchAdd wraps at the operand size. Every 16-bit block above the lowest
-  // is added both ways and picked by the carry into it, so the longest path
-  // is one 16-bit add and three selects. Synthesis builds an add as a chain
-  // of adder cells, and with 32-bit blocks the chain and the selects behind
-  // it missed the cycle.
-  assign carry[0] = 1'b0;
+  // FetchAdd wraps at the operand size. The upper half of the 64-bit sum is
+  // added both ways and picked by the carry of the lower half, because one
+  // 64-bit carry chain does not fit the cycle with the selects behind it.
+  assign sum_low = {1'b0, alu_old[31:0]} + {1'b0, alu_operand[31:0]};
+  assign sum_high = alu_old[63:32] + alu_operand[63:32];
+  assign sum_high_carry = alu_old[63:32] + alu_operand[63:32] + 32'd1;
+  assign sum_wide = {sum_low[32] ? sum_high_carry : sum_high, sum_low[31:0]};
+  assign sum_narrow = sum_low[31:0];
 
-  for (genvar b = 0; b < N_BLOCK; b++) begin : g_block
-    assign block_sum[b] = {1'b0, alu_old[BLOCK_W*b+:BLOCK_W]} + {1'b0, alu_operand[BLOCK_W*b+:BLOCK_W]};
-    if (b == 0) begin : g_lowest
-      assign block_sum_carry[b] = '0;
-    end else begin : g_upper
-      assign block_sum_carry[b] = {1'b0, alu_old[BLOCK_W*b+:BLOCK_W]} +
-          {1'b0, alu_operand[BLOCK_W*b+:BLOCK_W]} + (BLOCK_W + 1)'(1);
-    end
-    assign carry[b+1] = carry[b] ? block_sum_carry[b][BLOCK_W] : block_sum[b][BLOCK_W];
-    assign sum_wide[BLOCK_W*b+:BLOCK_W] = carry[b] ? block_sum_carry[b][BLOCK_W-1:0] :
-        block_sum[b][BLOCK_W-1:0];
-  end
-
-  assign sum = (alu_size == ATOMIC_32) ? {alu_old[127:32], sum_wide[31:0]} : {alu_old[127:64], sum_wide};
-
-  logic unused_carry;
-  assign unused_carry = carry[N_BLOCK];
+  assign sum = (alu_size == ATOMIC_32) ? {alu_old[127:32], sum_narrow} : {alu_old[127:64], sum_wide};
 
   assign compare_equal = ((alu_old ^ alu_compare) & size_mask) == '0;
 
