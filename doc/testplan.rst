@@ -141,13 +141,13 @@ Top-level tests
    * - Link B drops while host B sends the completion of a 512-byte read, which ends with Completer Abort and is logged only as link down
      - ``test_link_down_mid_completion``
      - ``plan.rx.kind_x_dest``
-   * - Link A drops while TX A holds a 184- or 512-byte write from host B open, 0 to 6 cycles after its first beat, for 2, 16 or 60 cycles. The write ends normally within three cycles of the drop or with nullify, is still open at no point of a long drop, never lands, and a later write lands whole
+   * - Link A drops while TX A holds a 184- or 512-byte write from host B open, 0 to 8 cycles after its first beat, for 1 to 60 cycles, with the source stalled in some rounds and TX ready low for 12 cycles after some short drops. The write ends normally within three cycles of the drop or with nullify, is still open at no point of a long drop, never lands, and a later write lands whole
      - ``test_egress_drop_open_write``
      - ``top.tx.nullified``
    * - The same with TX ready held low from the write's second beat until the drop
      - ``test_egress_drop_open_write_held``
      - ``top.tx.nullified``
-   * - The same for a write that begins in segment 1 of TX A, behind a one-dword write in the same beat, with ready high and held low
+   * - The same for a write that begins in segment 1 of TX A, behind a 508-byte write that ends in segment 0 of the same beat, with ready high and held low
      - ``test_egress_drop_open_write_seg1``, ``test_egress_drop_open_write_seg1_held``
      - ``top.tx.nullified``
    * - A host's 12 register reads, 8 BAR4 reads of 512 bytes and 20 FetchAdds of one word held behind TX ready when its link drops for 16 and for 100 cycles, both sides. New requests as soon as the far side's ``STATUS`` shows the side back are answered, no old request is answered, the word has grown by every old increment, and a second batch of the same size is answered in full

@@ -6,6 +6,8 @@ from test_posted import WIN_OFFSET, PostedBase
 
 LONG_OFFSET = 0x2000
 LEAD_OFFSET = 0x1000
+# 127 dwords, so the lead ends in segment 0 and differs in length from every long write
+LEAD_BYTES = 508
 AFTER_OFFSET = 0x4000
 SLACK = 3
 
@@ -14,21 +16,23 @@ class EgressDropBase(PostedBase):
     """Host B writes through its window to host A, and link A drops while TX A holds the write open.
 
     A round puts a long write on RX B, waits until TX A has begun it, optionally holds TX ready low
-    from the next cycle, drops link A a few cycles later and brings it back after `bounce` cycles.
-    For a start in segment 1, a 68-byte write goes ahead of it and TX ready stays low until both
-    are in, so the short one ends in segment 0 of the beat where the long one begins.
+    from the next cycle, drops link A a few cycles later and brings it back after `bounce` cycles,
+    and may hold TX ready low for a while after the return.
+    For a start in segment 1, a 508-byte write goes just ahead of it. It ends in segment 0, and
+    the egress then often begins the long write in segment 1 of the same beat.
     The controller checks the rule for TLPs open at a drop, the model checks every TLP, and a write
     after the return must land whole."""
 
     segment = 0
     backpressure = False
-    lead_bytes = 512
-    prehold = False
     host_options = {"a": {"max_payload": 2}, "b": {"max_payload": 2}}
-    # payload bytes, cycles from the first beat to the drop, cycles down, RX stall of the source
-    plan = [(184, 0, 60, None), (184, 1, 60, None), (184, 2, 60, None), (512, 1, 60, None), (512, 4, 60, None),
-            (512, 6, 60, None), (184, 1, 2, None), (512, 2, 16, None), (184, 3, 60, 0.7), (512, 8, 60, 0.7),
-            (184, 2, 16, 0.7)]
+    # payload bytes, cycles from the first beat to the drop, cycles down, RX stall of the source,
+    # cycles of TX ready low after the return
+    plan = [(184, 0, 60, None, 0), (184, 1, 60, None, 0), (184, 2, 60, None, 0), (512, 1, 60, None, 0),
+            (512, 4, 60, None, 0), (512, 6, 60, None, 0), (184, 1, 2, None, 0), (512, 2, 16, None, 0),
+            (184, 3, 60, 0.7, 0), (512, 8, 60, 0.7, 0), (184, 2, 16, 0.7, 0), (184, 1, 1, None, 12),
+            (184, 1, 2, None, 12), (184, 0, 3, None, 12), (512, 2, 1, None, 12), (512, 4, 3, None, 12),
+            (184, 2, 2, 0.7, 12)]
 
     async def scenario(self):
         await self.setup_windows()
@@ -36,28 +40,22 @@ class EgressDropBase(PostedBase):
         _, memory, shadow = self.maps["b"]
         failures = []
         segments = []
-        ctl_b = self.env.ctl["b"]
-        for number, (size, delay, bounce, stall) in enumerate(self.plan):
+        for number, (size, delay, bounce, stall, hold_after) in enumerate(self.plan):
             name = (f"round {number}: {size}-byte write, drop {delay} cycles after its first beat, "
                     f"{bounce} cycles down, {'ready held low' if self.backpressure else 'ready high'}"
-                    f"{f', source stalled {stall}' if stall else ''}")
+                    f"{f', source stalled {stall}' if stall else ''}"
+                    f"{f', ready low {hold_after} cycles after the return' if hold_after else ''}")
             errors_before = len(ctl_a.errors)
             model_before = len(self.model.errors)
             tx_before = len(self.scoreboard.tx_items["a"])
             original = bytes(memory[LONG_OFFSET:LONG_OFFSET + size])
 
-            # the long write, behind a short one that ends in segment 0 for segment 1
+            # the long write, behind one that ends in segment 0 for segment 1
             if self.segment:
-                if self.prehold:
-                    ctl_a.tx_backpressure = Policy(self.rng, 1.0, 1)
-                self.post("b", LEAD_OFFSET, random_bytes(self.rng, self.lead_bytes))
+                self.post("b", LEAD_OFFSET, random_bytes(self.rng, LEAD_BYTES))
             tlp = self.window_write_tlp("b", WIN_OFFSET + LONG_OFFSET, random_bytes(self.rng, size))
             write = self.send("b", tlp, bar=2, stall=stall)
             payload = bytes(tlp.data)
-            if self.segment and self.prehold:
-                await self.env.engine.wait_until(ctl_b.rx_idle_now, 2000)
-                await self.cycles(20)
-                ctl_a.tx_backpressure = Policy(self.rng, 0.0, 1)
 
             def long_open():
                 item = ctl_a.tx_open
@@ -78,10 +76,12 @@ class EgressDropBase(PostedBase):
             ctl_a.set_link(0)
             await self.cycles(1)
             down = ctl_a.link_down_cycle
-            ctl_a.tx_backpressure = Policy(self.rng, 0.0, 1)
+            ctl_a.tx_backpressure = Policy(self.rng, 1.0 if hold_after else 0.0, 1)
             await self.cycles(bounce - 1)
             open_at_end = bounce > 8 and ctl_a.tx_open is opened
             ctl_a.set_link(1)
+            await self.cycles(1 + hold_after)
+            ctl_a.tx_backpressure = Policy(self.rng, 0.0, 1)
             await self.cycles(300)
 
             # the cut write never lands, later writes land whole
@@ -144,9 +144,10 @@ class EgressDropBase(PostedBase):
 
 @case("test_egress_drop_open_write", timeout_us=20000)
 class EgressDropOpenWrite(EgressDropBase):
-    """Link A drops while TX A sends a 184- or 512-byte write from host B that began in segment 0,
-    with TX ready high, for 2 to 60 cycles. The write ends normally within three cycles of the drop
-    or with nullify, it never lands, and a later write lands whole."""
+    """Link A drops for 1 to 60 cycles while TX A sends a 184- or 512-byte write from host B that
+    began in segment 0 with TX ready high, and some short drops are followed by 12 cycles of ready
+    low. The write ends normally within three cycles of the drop or with nullify, it never lands,
+    and a later write lands whole."""
 
 
 @case("test_egress_drop_open_write_held", timeout_us=20000)
@@ -158,7 +159,8 @@ class EgressDropOpenWriteHeld(EgressDropBase):
 
 @case("test_egress_drop_open_write_seg1", timeout_us=20000)
 class EgressDropOpenWriteSeg1(EgressDropBase):
-    """The same for a write that begins in segment 1, behind a one-dword write in the same beat."""
+    """The same for a write that begins in segment 1, behind a 508-byte write that ends in segment 0
+    of the same beat."""
 
     segment = 1
 
