@@ -150,7 +150,7 @@ Top-level tests
    * - The same for a write that begins in segment 1 of TX A, behind a 508-byte write that ends in segment 0 of the same beat, with ready high and held low
      - ``test_egress_drop_open_write_seg1``, ``test_egress_drop_open_write_seg1_held``
      - ``top.tx.nullified``
-   * - A host's 12 register reads, 8 BAR4 reads of 512 bytes and 20 FetchAdds of one word held behind TX ready when its link drops for 16 and for 100 cycles, both sides. New requests as soon as the far side's ``STATUS`` shows the side back are answered, no old request is answered, the word has grown by every old increment, and a second batch of the same size is answered in full
+   * - A host's 12 register reads, 8 BAR4 reads of 512 bytes and 20 FetchAdds of one word held behind TX ready when its link drops for 16 and for 100 cycles, both sides. New requests as soon as the far side's ``STATUS`` shows the side back are answered, no old request is answered, the word has grown by every old increment, and a second batch of the same size is answered in full. The last two drops give the new requests the old tags
      - ``test_local_orphans_bounce``
      - ``top.link.event``
    * - The same with TX ready low half the time, so some old completions leave before the drop and one may be cut by it

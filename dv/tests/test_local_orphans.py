@@ -91,14 +91,16 @@ class OrphanBase(SyncBase):
                         return self.cycle
         raise AssertionError(f"side {side} never left its down state (STATUS of {far} polled {len(polls)} times)")
 
-    async def orphan_round(self, side, bounce, ready=0.0, hold_ready=True):
-        """One drop of link `side` with the example's requests outstanding."""
+    async def orphan_round(self, side, bounce, ready=0.0, hold_ready=True, reuse_tags=False):
+        """One drop of link `side` with the example's requests outstanding. With `reuse_tags`, the
+        new requests take the tags of the old ones."""
         ctl = self.env.ctl[side]
         collector = self.collect[side]
         if hold_ready:
             ctl.tx_backpressure = Policy(self.rng, 1.0, 1)
         else:
             ctl.tx_backpressure = Policy(self.rng, ready, 4)
+        first_old = self.next_tag[side]
         old, increments = self.batch(side)
         old_tags = old["reg"] + old["read"] + old["add"]
         await self.wait_received(side)
@@ -111,6 +113,8 @@ class OrphanBase(SyncBase):
         # new requests as soon as the side is seen back
         back = await self.wait_back(side)
         self.log.info("link %s down in cycle %d for %d cycles, side seen back in cycle %d", side, down, bounce, back)
+        if reuse_tags:
+            self.next_tag[side] = first_old
         first_reg = self.raw_reg_read(side, REG_ID)
         first_read = self.read(side, self.hot(side), 8)
         step = self.rng.randrange(1, 1 << 20)
@@ -144,7 +148,9 @@ class OrphanBase(SyncBase):
         if final != self.counter[side]:
             problems.append(f"word ends at {final}, expected {self.counter[side]}")
         await self.cycles(300)
-        leaked = sorted(tag for tag in old_tags if tag not in answered_before and collector.by_tag.get(tag))
+        reused = set(fresh + again_tags)
+        leaked = sorted(tag for tag in old_tags
+                        if tag not in answered_before and tag not in reused and collector.by_tag.get(tag))
         if leaked:
             problems.append(f"old requests answered after the drop: tags {leaked}")
         extra = [tag for tag in fresh + again_tags if len(collector.by_tag.get(tag, [])) > self.pieces(side, tag)]
@@ -155,11 +161,11 @@ class OrphanBase(SyncBase):
         return [f"{bounce}-cycle drop of link {side}: {problem}" for problem in problems]
 
     def pieces(self, side, tag):
-        """Completions a request may take: a 512-byte read may be split at the completion boundary."""
+        """Completions a request may take: a read may be split at every 64 bytes."""
         item = self.items[side].get(tag)
         if item is None or not item.words or item.words[0] >> 30 & 1:
             return 1
-        return 8
+        return max(1, (item.words[0] & 0x3FF) * 4 // 64)
 
     async def run_rounds(self, rounds):
         await self.setup()
@@ -177,10 +183,12 @@ class OrphanBase(SyncBase):
 @case("test_local_orphans_bounce", timeout_us=40000)
 class LocalOrphansBounce(OrphanBase):
     """The example of the specification on each side: 12 register reads, 8 BAR4 reads of 512 bytes
-    and 20 FetchAdds of one word held behind TX ready, link down for 16 and then for 100 cycles."""
+    and 20 FetchAdds of one word held behind TX ready, link down for 16 and then for 100 cycles,
+    and then for 16 cycles with the new requests on the old tags."""
 
     async def scenario(self):
-        await self.run_rounds([("b", 16, {}), ("a", 16, {}), ("b", 100, {}), ("a", 100, {})])
+        await self.run_rounds([("b", 16, {}), ("a", 16, {}), ("b", 100, {}), ("a", 100, {}),
+                               ("b", 16, {"reuse_tags": True}), ("a", 16, {"reuse_tags": True})])
 
 
 @case("test_local_orphans_in_flight", timeout_us=40000)
