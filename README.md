@@ -230,7 +230,8 @@ The protocol model passed all 23 of its runs before the lock and atomic RTL
 was written (`make model`, about five minutes) and was not run again.
 
 `make test` passed all 645 of its test cases in the last `.ci/run`, and
-`test_random_long`, listed in `dv/known_failures.txt`, failed as listed.
+`test_random_long` failed on a write left open at a short link drop, which
+the egress now ends with nullify (the test passes since, outside CI).
 `make lint` and `make elab` are clean. Outside CI, the top-level tests passed
 on Verilator with every module at start seed 2 and again at start seed 3,
 and on the simulator of `tools/` from each module's own start seed, before
@@ -265,9 +266,6 @@ Each line gives the issue and its reason.
   engine's per-entry state, the tracker's per-tag state and the parked
   requests of the side queue with their operands. The tracker keeps the
   requester fields of its records in RAM.
-- `test_random_long` fails: a write toward host A that was open when link A
-  dropped ends without nullify later than the interface specification allows.
-  Its cause has not been analysed (`dv/known_failures.txt`).
 - The tracker's proofs are bounded at depth 11 and 12, two and one cycles
   short of the first end of a read cut into pieces, and leave out a requester
   side going down. At depth 12 the safety proof ran past the 900 s limit of
