@@ -70,7 +70,8 @@ and the testbench in `doc/testbench.rst`.
   cycles on one word.
 - Local completer per side: register reads, memory reads split to max payload
   size on the RCB, AtomicOp completions and error responses, in request order,
-  with room reserved before each access.
+  with room reserved before each access, and the requests of a dropped link
+  performed but never answered.
 - Doorbells, scratchpads and MSI-X: 32 doorbell bits and 16 scratchpads each
   way, one pending flag per vector with merging, stamps so that a request never
   overtakes the writes before its ring, the error vector.
@@ -237,7 +238,8 @@ under load) after the synchronization memory's full writes began to wait
 behind any read-modify-write.
 
 `make test` passed all 645 of its test cases in the last `.ci/run`, and
-`test_random_long`, listed in `dv/known_failures.txt`, failed as listed.
+`test_random_long` failed on a write left open at a short link drop, which
+the egress now ends with nullify (the test passes since, outside CI).
 `make lint` and `make elab` are clean. Outside CI, the top-level tests passed
 on Verilator with every module at start seed 2 and again at start seed 3,
 and on the simulator of `tools/` from each module's own start seed, before
@@ -292,9 +294,6 @@ Each line gives the issue and its reason.
   entries from 45,781 to 34,898 registers in unit synthesis. The whole design
   has not been synthesized since. The tracker keeps the requester fields of
   its records in RAM.
-- `test_random_long` fails: a write toward host A that was open when link A
-  dropped ends without nullify later than the interface specification allows.
-  Its cause has not been analysed (`dv/known_failures.txt`).
 - The tracker's proofs are bounded. With the full environment they stop at
   depth 10 (safety) and 12 (time), short of the first end of a read cut into
   pieces in step 13. Only the runs cut down to two requests reach it, at
@@ -304,9 +303,10 @@ Each line gives the issue and its reason.
   at depth 14 with 3.
 - A timeout abort waits for its log only once 65,535 timeout logs of one
   source are pending (stated in the interface specification).
-- Local BAR0 and BAR4 requests of a host whose link dropped are not marked as
-  orphans, so a completion made after the side left its down state can reach
-  the new link. The orphan rule is stated for requests through a window only.
+- The local completer reports its flush after a link drop three cycles after
+  the egress owes it no rows, which counts on the egress holding at most two
+  local completion headers, so a deeper head queue in the egress needs a longer
+  wait there.
 - A write to `ERR_STATUS`, `ERR_FIRST` or `ERR_COUNT` takes effect when it
   leaves the local posted FIFO, so an error of a TLP that arrived just behind
   the write can be logged first and then cleared by it (stated in the
