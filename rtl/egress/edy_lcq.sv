@@ -321,7 +321,10 @@ module edy_lcq
   assign step_first = !walking_q;
   assign step_row = walking_q ? row_q : cmd.start_dw[9:4];
   assign step_last = (step_row == cmd.last_row);
-  assign piece_start = step_first || ({1'b0, step_row} == piece_row_q);
+
+  // Past the first step the row is row_q, so the piece compare here and the
+  // next boundary below take it from there, off the walk flag's select
+  assign piece_start = step_first || ({1'b0, row_q} == piece_row_q);
 
   always_comb begin
     for (int w = 0; w < SYNC_N_BANK; w++) begin
@@ -339,7 +342,7 @@ module edy_lcq
   tlp_hdr_t    piece_cpl;
 
   assign piece_boundary_row = step_first ? cmd.first_boundary_row :
-      {1'b0, step_row} + (PAGE_ROW_W + 1)'(mps_dw >> 4);
+      {1'b0, row_q} + (PAGE_ROW_W + 1)'(mps_dw >> 4);
   assign next_row_dw = {1'b0, step_row + PAGE_ROW_W'(1), 4'd0};
 
   always_comb begin
