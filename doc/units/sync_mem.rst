@@ -252,7 +252,8 @@ operands that reach the memory for every AtomicOp, and the old values against a 
 
 The ``lcq`` configuration of ``dv/unit/sync_mem`` puts both local completers on the memory, with
 stand-ins for the ordering queue, the register file and the egress, and holds a side down for 16
-cycles or more as the error unit does. The stand-in egress takes rows only for headers it was
+cycles or more as the error unit does. It first writes known bytes into the rows it reads through
+side A's posted port, so it also runs on the four-state simulator (``sim-test``). The stand-in egress takes rows only for headers it was
 given and drops those while its side is down. The test marks every request that entered the queue
 in a down cycle and fails on any completion of such a request, on a request after the bounce that
 is not answered, and on any room of the completer left taken once it is empty. The bound checker
@@ -284,8 +285,8 @@ controller port delays of the block's constraints on the unit's ports:
 ================  ======  =========  =================  ==========================================
 Unit              Cells   Registers  Worst slack, ps    Worst slack with the layout estimate, ps
 ================  ======  =========  =================  ==========================================
-``edy_sync_mem``  33,841  9,044      -59                +6
-``edy_lcq``       19,841  5,849      +28                +10
+``edy_sync_mem``  34,099  9,044      -137               +5
+``edy_lcq``       19,715  5,882      +75                +5
 ================  ======  =========  =================  ==========================================
 
 The first slack is taken with ideal clocks and wires before any repair, and the second from the
@@ -293,6 +294,12 @@ synthesis estimate of the placed design. Every failing path of the memory starts
 stage and runs through the ALU add into the RAM write data, the data-stage flops or the gathered
 row of a non-posted port. Synthesis builds the add as a chain of adder cells that just meets its
 own layout estimate, so runs of nearly the same logic move this slack by some 100 ps either
-way. The arbiter paths into the RAM pins met in the last run. The input registers of the posted
+way. The previous run of the same memory RTL gave -59 ps. Splitting the add into 16-bit
+carry-select blocks gave -157 ps, the worst path still starting at bit 32 of the old value, so
+the ALU keeps its 32-bit halves. Synthesis reports the clock as loose for both units and trades
+the time its layout estimate leaves for area, which may explain why the structure of the add in
+the RTL changes little. The local completer went from +28 ps to -93 ps with its orphan logic, on
+the walk's piece boundary (logic the change did not touch), and to +75 ps once the piece compare
+and the boundary took the row from ``row_q`` past the first step. The arbiter paths into the RAM pins met in the last run. The input registers of the posted
 ports and the lane selects take the memory from 8,256 to 9,044 registers, and the input register
-of the local completer takes it from 5,476 to 5,849. Nothing was placed or routed.
+of the local completer takes it from 5,476 to 5,849, and the orphan counts to 5,882. Nothing was placed or routed.

@@ -1,4 +1,5 @@
-// Both local completers on the synchronization memory, with flat ports
+// Both local completers on the synchronization memory, with flat ports and
+// side A's posted port for filling the memory
 module edy_lcq_tb
   import edy_pkg::*;
   import edy_sync_pkg::*;
@@ -25,7 +26,12 @@ module edy_lcq_tb
     output cpl_out_t [1:0]                       cpl,
     output logic    [1:0][                  1:0] row_valid,
     output row_t    [1:0][                  1:0] row,
-    output logic    [1:0]                        flush_done
+    output logic    [1:0]                        flush_done,
+    input  logic                                 post_valid,
+    input  local_post_t                          post,
+    input  row_t                                 post_row,
+    output logic                                 post_pop,
+    output logic                                 post_done
 );
 
   logic        split_sync_valid [2];
@@ -44,10 +50,10 @@ module edy_lcq_tb
     cfg_side_t cfg;
     logic      regs_wide;
 
-    assign split_sync_valid[s] = 1'b0;
-    assign split_sync_post[s]  = '0;
-    assign split_sync_row[s]   = '0;
-    assign split_sync_last[s]  = 1'b0;
+    assign split_sync_valid[s] = (s == 0) && post_valid;
+    assign split_sync_post[s]  = post;
+    assign split_sync_row[s]   = post_row;
+    assign split_sync_last[s]  = 1'b1;
 
     always_comb begin
       cfg = '0;
@@ -88,6 +94,9 @@ module edy_lcq_tb
         .lcq_err_flush_done(flush_done[s])
     );
   end
+
+  assign post_pop  = sync_split_pop[0];
+  assign post_done = sync_split_done[0];
 
   edy_sync_mem #(
       .SYNC_KIB(SYNC_KIB)

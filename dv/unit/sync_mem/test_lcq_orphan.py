@@ -8,7 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 
-from sync_model import HDR_FIELDS, pack
+from sync_model import HDR_FIELDS, pack, pack_post
 
 HDR_W = sum(width for _, width in HDR_FIELDS)
 CPL_W = HDR_W + 33
@@ -16,7 +16,6 @@ KIND_MRD, KIND_FETCHADD, KIND_UNSUP_NP = 1, 2, 8
 DEST_REG, DEST_SYNC, DEST_REJECT = 1, 2, 4
 CPL_SC, CPL_UR, CPL_CA = 0, 1, 4
 NP_W = HDR_W + 4 + 3 + 3 + 3 + 1 + 8 + 1 + 4 + 256
-ROW_MASK = (1 << 512) - 1
 MIN_DOWN = 16
 SYNC_KIB = int(os.environ.get("SYNC_KIB", "128"))
 
@@ -185,10 +184,11 @@ class Side:
             self.open.append(request)
         if bench.field("regs_valid", self.index, 1):
             self.regs_answer = bench.field("regs_addr", self.index, 16)
-        rows = bench.field("row", self.index, 1024)
         for lane in range(2):
             if self.pops_now >> lane & 1:
-                self.rows.append((rows >> (512 * lane)) & ROW_MASK)
+                bits = bench.sampled["row"]
+                end = len(bits) - 512 * (2 * self.index + lane)
+                self.rows.append(bits[end - 512:end])
         if bench.field("cpl_valid", self.index, 1):
             if self.down:
                 self.errors.append(f"side {self.index} cycle {bench.cycle}: completion offered while down")
@@ -218,9 +218,15 @@ class Side:
 
     def finish_piece(self, request, hdr, rows):
         where = f"side {self.index} cycle {self.bench.cycle} tag {request.tag}"
-        payload = b"".join(row.to_bytes(64, "little") for row in rows)
+        # Rows arrive as bit strings, top bit first, and a byte outside the
+        # completion may be unknown on the four-state simulator
+        payload = [row[512 - 8 * (index + 1):512 - 8 * index] for row in rows for index in range(64)]
         start = hdr["addr"] & 0x3C
-        data = payload[start:start + 4 * (hdr["length"] or 1024)] if rows else b""
+        used = payload[start:start + 4 * (hdr["length"] or 1024)] if rows else []
+        if any(bit not in "01" for byte in used for bit in byte):
+            self.errors.append(f"{where}: unknown payload byte")
+            used = ["".join(bit if bit in "01" else "0" for bit in byte) for byte in used]
+        data = bytes(int(byte, 2) for byte in used)
         last = True
         if request.dest == DEST_REG and request.kind == KIND_MRD:
             value = register_value(request.addr & 0xFFFF)
@@ -266,7 +272,13 @@ class Bench:
         self.sampled = {}
 
     def field(self, name, side, width):
-        return (self.sampled[name] >> (width * side)) & ((1 << width) - 1)
+        """One side's slice of a sampled port; an unknown bit in a slice that is used fails"""
+        bits = self.sampled[name]
+        end = len(bits) - width * side
+        text = bits[end - width:end]
+        if any(bit not in "01" for bit in text):
+            raise AssertionError(f"cycle {self.cycle}: {name} of side {side} is unknown where it is used")
+        return int(text, 2)
 
     def drive(self):
         values = collections.defaultdict(list)
@@ -280,7 +292,7 @@ class Bench:
 
     def sample(self):
         for name in ("np_ready", "regs_valid", "regs_addr", "row_valid", "row", "cpl_valid", "cpl"):
-            self.sampled[name] = getattr(self.dut, name).value.to_unsigned()
+            self.sampled[name] = str(getattr(self.dut, name).value)
         for side in self.sides:
             side.sample()
         self.cycle += 1
@@ -288,7 +300,7 @@ class Bench:
     async def step(self, cycles=1):
         for _ in range(cycles):
             await FallingEdge(self.dut.clk)
-            self.sampled["row_valid"] = self.dut.row_valid.value.to_unsigned()
+            self.sampled["row_valid"] = str(self.dut.row_valid.value)
             self.drive()
             for side in self.sides:
                 if side.down:
@@ -339,15 +351,50 @@ async def start(dut, seed, **options):
     dut.max_payload.value = bench.mps_code * 9
     dut.rcb_128.value = int(bench.rcb_128) * 3
     dut.rst_n.value = 0
-    bench.sampled["row_valid"] = 0
-    for name in ("np_enq", "down", "np_valid", "np", "regs_rd_valid", "regs_rd_data", "cpl_ready", "row_pop"):
+    bench.sampled["row_valid"] = "0000"
+    for name in ("np_enq", "down", "np_valid", "np", "regs_rd_valid", "regs_rd_data", "cpl_ready", "row_pop",
+                 "post_valid", "post", "post_row"):
         getattr(dut, name).value = 0
     await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     await ClockCycles(dut.clk, 3)
     dut.rst_n.value = 1
     await bench.step(4)
+    await fill(bench)
     return bench
+
+
+async def fill(bench):
+    """Known bytes in the counter's row and the region, written a row at a time through side A's posted port"""
+    dut = bench.dut
+    bench.memory = {}
+    rows = [COUNTER] + [REGION + 64 * index for index in range(REGION_BYTES // 64)]
+    done = 0
+    index = 0
+    for _ in range(400):
+        await FallingEdge(dut.clk)
+        if index < len(rows):
+            addr = rows[index]
+            if addr not in bench.memory:
+                bench.memory[addr] = bytes(bench.rng.randrange(256) for _ in range(64))
+            dut.post_valid.value = 1
+            dut.post.value = pack_post(addr, 16, 0xF, 0xF)
+            dut.post_row.value = int.from_bytes(bench.memory[addr], "little")
+        else:
+            dut.post_valid.value = 0
+        await ReadOnly()
+        done += int(dut.post_done.value)
+        if index < len(rows) and int(dut.post_pop.value):
+            index += 1
+        if done == len(rows):
+            break
+    await FallingEdge(dut.clk)
+    dut.post_valid.value = 0
+    assert done == len(rows), f"{done} of {len(rows)} writes performed"
+
+
+def region_bytes(bench):
+    return b"".join(bench.memory[REGION + 64 * index] for index in range(REGION_BYTES // 64))
 
 
 async def baseline(bench, side):
@@ -356,6 +403,8 @@ async def baseline(bench, side):
     counter = entry.mem_read(COUNTER, 8)
     region = entry.mem_read(REGION, REGION_BYTES)
     await bench.drain()
+    assert counter.payload == bench.memory[COUNTER][:8], "counter read differs from what was written"
+    assert region.payload == region_bytes(bench), "region read differs from what was written"
     return int.from_bytes(counter.payload[:8], "little"), region.payload
 
 

@@ -246,9 +246,10 @@ Each line gives the issue and its reason.
   (`make synth SYNTH_TOP=...`) the ordering queue misses by 249 ps, the
   request path by 222 ps (the atomic engine's ALU register and the splitter's
   size of the next piece), the egress by 131 ps, only on paths from unit
-  inputs, and the synchronization memory by 59 ps in its ALU add. Three
-  attempts were made on the ordering queue and the egress, and two on the
-  other units. Every unit laid out meets setup after the layout's repair
+  inputs, and the synchronization memory by 137 ps in its ALU add, though
+  its layout estimate meets the clock by 5 ps. Three attempts were made on
+  the ordering queue, the egress and the memory (16-bit carry-select blocks
+  in the add gave -157 ps and were dropped), and two on the other units. Every unit laid out meets setup after the layout's repair
   (`make pnr`), but the whole design has not been laid out.
 - The layouts of the ordering queue (-9 ps), the request path (-63 ps) and
   the synchronization memory (-65 ps) miss hold, on paths from unit inputs. Their clock
