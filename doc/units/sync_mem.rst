@@ -294,7 +294,7 @@ synthesis estimate of the placed design. Every failing path of the memory starts
 stage and runs through the ALU add into the RAM write data, the data-stage flops or the gathered
 row of a non-posted port. Synthesis builds the add as a chain of adder cells that just meets its
 own layout estimate, so runs of nearly the same logic move this slack by some 100 ps either
-way. The previous run of the same memory RTL gave -59 ps. Splitting the add into 16-bit
+way. An earlier run gave -59 ps. Splitting the add into 16-bit
 carry-select blocks gave -157 ps, the worst path still starting at bit 32 of the old value, so
 the ALU keeps its 32-bit halves. Synthesis reports the clock as loose for both units and trades
 the time its layout estimate leaves for area, which may explain why the structure of the add in
