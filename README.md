@@ -257,8 +257,10 @@ Each line gives the issue and its reason.
   (the timeout log's pending count, then the splitter's loading of a new
   request at 246 ps and the atomic engine's ALU result at 187 ps), the egress
   by 131 ps, only on paths from unit inputs, and the synchronization memory by
-  59 ps in its ALU add. Four attempts were made on the ordering queue, three
-  on the egress and the splitter, and two on the other units. The layouts of
+  137 ps in its ALU add, though its layout estimate meets the clock by 5 ps.
+  Four attempts were made on the ordering queue, three on the egress, the
+  splitter and the memory (16-bit carry-select blocks in the add gave -157 ps
+  and were dropped), and two on the other units. The layouts of
   the ordering queue and the request path in the table above predate the last
   of these and were not run again. Every unit laid out meets setup after the
   layout's repair (`make pnr`), but the whole design has not been laid out.
