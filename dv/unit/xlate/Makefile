@@ -1,12 +1,19 @@
-# Translation unit tests on Verilator, at both ends of the window count
+# Translation unit tests on Verilator, at both ends of the window count, and
+# at the largest lookup table
 
 REPO := $(abspath ../../..)
 BUILD_DIR ?= $(REPO)/build/unit/xlate
 CONFIGS ?= 2 8
 
-.PHONY: all $(addprefix nwin-,$(CONFIGS))
+.PHONY: all lut-256 $(addprefix nwin-,$(CONFIGS))
 
-all: $(addprefix nwin-,$(CONFIGS))
+all: $(addprefix nwin-,$(CONFIGS)) lut-256
+
+lut-256:
+	rm -f $(BUILD_DIR)/lut256/results.xml
+	$(MAKE) -f $(CURDIR)/cocotb.mk N_WIN=8 N_LUT=256 \
+	  SIM_BUILD=$(BUILD_DIR)/lut256 COCOTB_RESULTS_FILE=$(BUILD_DIR)/lut256/results.xml
+	python3 $(CURDIR)/check_results.py $(BUILD_DIR)/lut256/results.xml
 
 # An old results file would let the simulator's makefile skip the run, so it goes first
 $(addprefix nwin-,$(CONFIGS)): nwin-%:

@@ -457,6 +457,99 @@ async def test_lookup(dut):
     await harness.flush()
 
 
+def lookup_request(index, offset=0x40, kind=KIND_MRD, length=4):
+    half = 1 << (BAR2_LOG2 - 1)
+    segment = half // N_LUT
+    return make_tlp(kind, 2, BAR2_BASE + half + index * segment + offset, length=length)
+
+
+def lut_write(index, value, half=None):
+    """A 64-bit write of an entry, or a 32-bit write of its low or high dword."""
+    offset = REG_LUT_BASE + 8 * index
+    if half is None:
+        return reg_write(offset, value, wide=True)
+    return reg_write(offset + (4 if half == "hi" else 0), value)
+
+
+@cocotb.test()
+async def test_lookup_collisions(dut):
+    """Entry writes beside lookups of the same and other entries, in one beat and the next."""
+    random.seed(19)
+    harness = await setup(dut)
+    e, f = random.sample(range(N_LUT), 2)
+
+    # Reset leaves every entry zero and invalid, and a valid bit alone translates to base 0
+    for index in (e, f, 0, N_LUT - 1):
+        await harness.cycle(read=(REG_LUT_BASE + 8 * index, True))
+    await harness.cycle((lookup_request(e), lookup_request(f)))
+    await harness.cycle((lut_write(e, 0x1, half="lo"), lookup_request(e)))
+    await harness.cycle((lookup_request(e), lookup_request(e, offset=0x80)))
+
+    # Write beside the two lookups of the next beat
+    await harness.cycle((lut_write(e, 0x12_3000_0000 | 1), None))
+    await harness.cycle((lookup_request(e), lookup_request(f)))
+    await harness.cycle((None, lut_write(f, 0x45_6000_0000 | 3)))
+    await harness.cycle((lookup_request(f), lookup_request(e)))
+
+    # Write and lookup of one entry in one beat, in both orders
+    await harness.cycle((lut_write(e, 0x78_9000_0000 | 1), lookup_request(e)))
+    await harness.cycle((lookup_request(e), lookup_request(e, offset=0x100)))
+    await harness.cycle((lookup_request(e), lut_write(e, 0x9A_B000_0000 | 3)))
+    await harness.cycle((lookup_request(e), lookup_request(e)))
+    await harness.cycle((lookup_request(f), lut_write(e, 0, half="lo")))
+    await harness.cycle((lookup_request(e), lookup_request(f)))
+    await harness.cycle((lut_write(e, 0x1, half="lo"), lookup_request(e)))
+    await harness.cycle((lookup_request(e), lookup_request(f)))
+
+    # Back-to-back writes of one entry, halves and whole
+    await harness.cycle((lut_write(e, 0x1111_0000 | 1, half="lo"),
+                         lut_write(e, 0x22, half="hi")))
+    await harness.cycle((lookup_request(e), lookup_request(e)))
+    await harness.cycle((lut_write(e, 0x33_4000_0000 | 1), lut_write(e, 0x55_6000_0000 | 3)))
+    await harness.cycle((lut_write(e, 0x77, half="hi"), lookup_request(e)))
+    await harness.cycle((lut_write(e, 0x88, half="hi"), lut_write(e, 0x9000_0002, half="lo")))
+    await harness.cycle((lookup_request(e), lut_write(e, 0x9000_0001, half="lo")))
+    await harness.cycle((lookup_request(e), lookup_request(e)))
+
+    # Back-to-back writes of two entries, each used at once
+    await harness.cycle((lut_write(e, 0xA0_0000_0000 | 1), lut_write(f, 0xB0_0000_0000 | 1)))
+    await harness.cycle((lut_write(f, 0xC0_0000_0000 | 3), lookup_request(f)))
+    await harness.cycle((lut_write(e, 0xD0_0000_0000 | 1), lookup_request(f)))
+    await harness.cycle((lookup_request(e), lookup_request(f)))
+    for index in (e, f):
+        await harness.cycle(read=(REG_LUT_BASE + 8 * index, True))
+
+    # Random writes and lookups crowded on three entries
+    entries = [e, f, random.randrange(N_LUT)]
+    for _ in range(1500):
+        slots = []
+        for _lane in range(2):
+            pick = random.random()
+            index = random.choice(entries)
+            if pick < 0.1:
+                slots.append(None)
+            elif pick < 0.45:
+                half = random.choice((None, "lo", "hi"))
+                value = random.getrandbits(52) << 12 | random.choice((1, 1, 0, 3))
+                if half == "hi":
+                    value = random.getrandbits(32)
+                slots.append(lut_write(index, value, half=half))
+            else:
+                offset = random.randrange(0, 1 << 14, 4)
+                slots.append(lookup_request(index, offset=offset,
+                                            kind=random.choice((KIND_MRD, KIND_MWR))))
+        await harness.cycle(tuple(slots))
+        # Reads see the state once the writes ahead of them have landed
+        if random.random() < 0.03:
+            await harness.cycle()
+            await harness.cycle()
+            for index in entries:
+                await harness.cycle(read=(REG_LUT_BASE + 8 * index, True))
+                await harness.cycle(read=(REG_LUT_BASE + 8 * index + 4, False))
+    await harness.flush()
+    dut._log.info("checked %d TLPs, by destination %s", harness.checked, harness.dest_count)
+
+
 @cocotb.test()
 async def test_register_readback(dut):
     """Every translation register reads back what was written, 32 and 64 bits wide."""
