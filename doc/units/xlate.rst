@@ -49,8 +49,36 @@ Lookup window
 The upper half of BAR2 is split into ``N_LUT`` segments of 2^(``BAR2_LOG2`` - 1) / ``N_LUT`` bytes,
 2^28 bytes in the default build. The segment index selects one entry, and the request hits when
 the entry is valid and the last dword stays in the same segment (the same carry test as above).
-The translated address is the entry's base with the segment offset in its low bits. The entries
-are flops with one read mux per lane. A lookup hit leaves with ``lut_hit`` and ``lut_idx`` set.
+The translated address is the entry's base with the segment offset in its low bits. A lookup hit
+leaves with ``lut_hit`` and ``lut_idx`` set.
+
+Lookup storage
+--------------
+
+The lookup table is kept in flops, with one read mux per lane and one for register read-back.
+Only two bits of each entry are reset. They mark whether the entry's low half (``LUT_LO``: the
+valid bit, the fabric-only bit and base bits 31 to 12) and its high half (``LUT_HI``) have been
+written since reset. The fields are plain flops, and every read passes them through a mask of the
+two marks, so after reset every entry is invalid and reads as zero whatever its flops hold. At 128
+entries this takes the reset off 6,912 flops and adds 256 reset flops.
+
+The table does not go behind the RAM wrapper, because one-port copies cannot keep up with the
+writes that the arrival-order rule must apply at once:
+
+* Every copy must take every write, and a one-port macro takes one access per cycle. A beat can
+  carry two entry writes, since a 3DW write with one or two data dwords fits in one segment, and
+  the stream can repeat such beats at the link rate. A burst of them leaves one write per beat
+  behind in each copy, and a lookup must still see all of them, so the bypass for writes not yet
+  landed grows with the burst and is bounded only by the size of the table.
+* A 32-bit write of ``LUT_LO`` or ``LUT_HI`` changes half an entry. The macros have no write
+  mask, so it needs a read of the old entry first, which takes a further access.
+* Register read-back needs a port as well, and it answers in the next cycle.
+
+Banks chosen per write, with a table of where each entry lives, would keep the rule exact without a
+growing bypass. That needs four banks for the two writes and two lookups of a beat, each split into
+two halves for the 32-bit writes, before read-back is served. At 128 entries each of those eight
+arrays is 4,096 bits or less, which the wrapper keeps in flops, so they would hold four times the
+bits of the table they replace.
 
 Writes to translation state
 ---------------------------
@@ -118,8 +146,9 @@ Verification
 
 The cocotb tests in ``dv/unit/xlate`` drive slots into the unit on Verilator with the bound
 checker active and compare every output slot and event with a Python model that treats windows
-and segments as address ranges. ``make -C dv/unit/xlate`` runs them for ``N_WIN`` = 2 (with
-``N_LUT`` = 16) and ``N_WIN`` = 8 (with ``N_LUT`` = 128).
+and segments as address ranges. Flops start from random values. ``make -C dv/unit/xlate`` runs
+them for ``N_WIN`` = 2 (with ``N_LUT`` = 16), ``N_WIN`` = 8 (with ``N_LUT`` = 128) and
+``N_WIN`` = 8 with ``N_LUT`` = 256.
 
 .. list-table::
    :header-rows: 1
@@ -138,12 +167,16 @@ and segments as address ranges. ``make -C dv/unit/xlate`` runs them for ``N_WIN`
      - events held over multi-beat TLPs and withdrawn for a bad end
    * - ``test_lookup``
      - lookup entries written in stream order and requests at segment edges
+   * - ``test_lookup_collisions``
+     - entries read back and used after reset, an entry write beside lookups of it and of another
+       entry in the same beat (in either slot) and the next, back-to-back writes of halves and
+       whole entries, then 1,500 random beats of writes and lookups on three entries
    * - ``test_register_readback``
      - every translation register, 32 and 64 bits wide, and reserved offsets
    * - ``test_random_mix``
      - 3,000 beats of random requests and state writes with far-side changes
 
-Both builds pass all eight tests. The bound checker ``edy_xlate_chk`` asserts the fixed latency of
+All three builds pass all nine tests. The bound checker ``edy_xlate_chk`` asserts the fixed latency of
 headers, rows and ends, that no crossing TLP leaves with its first or last dword outside the
 translated range of the window or segment it hit, that crossing TLPs only leave while the far side
 was able to take them, and that events leave only with the end of a TLP.

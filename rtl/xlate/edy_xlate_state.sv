@@ -86,6 +86,17 @@ module edy_xlate_state
     return next;
   endfunction
 
+  // An entry's fields read as zero until their half is first written
+  function automatic lut_entry_t lut_view(input lut_entry_t fields, input logic lo_written,
+                                          input logic hi_written);
+    lut_entry_t view;
+    view.valid                  = fields.valid && lo_written;
+    view.fabric_only            = fields.fabric_only && lo_written;
+    view.base[19:0]             = lo_written ? fields.base[19:0] : '0;
+    view.base[HIGH_ADDR_W-1:20] = hi_written ? fields.base[HIGH_ADDR_W-1:20] : '0;
+    return view;
+  endfunction
+
   // verilator lint_on UNUSEDSIGNAL
 
   // A window resets disabled, at base 0, which lies in the lower half
@@ -102,7 +113,9 @@ module edy_xlate_state
   logic                     rid_check_next;
   win_state_t   [N_WIN-1:0] win_q;
   win_state_t   [N_WIN-1:0] win_mid;
-  lut_entry_t   [N_LUT-1:0] lut_q;
+  lut_entry_t   [N_LUT-1:0] lut_fields_q;
+  logic         [N_LUT-1:0] lut_lo_written_q;
+  logic         [N_LUT-1:0] lut_hi_written_q;
   rid_entry_t   [N_RID-1:0] rid_q;
   rid_entry_t   [N_RID-1:0] rid_mid;
 
@@ -144,19 +157,35 @@ module edy_xlate_state
     end
   end
 
-  // Lookup entries
+  // Lookup entries. Only the marks of the halves written since reset are
+  // reset. The fields are plain flops, which saves the reset on 54 bits of
+  // every entry, and read through lut_view, so an entry is invalid and reads
+  // as zero after reset whatever its flops hold.
   for (genvar i = 0; i < N_LUT; i++) begin : g_lut
-    lut_entry_t entry_q;
+    logic lo_write;
+    logic hi_write;
+
+    assign lo_write = (lut_hit(write_0, LUT_W'(i)) && write_0.lut_lo) ||
+        (lut_hit(write_1, LUT_W'(i)) && write_1.lut_lo);
+    assign hi_write = (lut_hit(write_0, LUT_W'(i)) && write_0.lut_hi) ||
+        (lut_hit(write_1, LUT_W'(i)) && write_1.lut_hi);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        entry_q <= '0;
-      end else if (lut_hit(write_0, LUT_W'(i)) || lut_hit(write_1, LUT_W'(i))) begin
-        entry_q <= lut_apply(lut_apply(entry_q, write_0, LUT_W'(i)), write_1, LUT_W'(i));
+        lut_lo_written_q[i] <= 1'b0;
+        lut_hi_written_q[i] <= 1'b0;
+      end else begin
+        if (lo_write) lut_lo_written_q[i] <= 1'b1;
+        if (hi_write) lut_hi_written_q[i] <= 1'b1;
       end
     end
 
-    assign lut_q[i] = entry_q;
+    always_ff @(posedge clk) begin
+      if (lut_hit(write_0, LUT_W'(i)) || lut_hit(write_1, LUT_W'(i))) begin
+        lut_fields_q[i] <= lut_apply(lut_apply(lut_fields_q[i], write_0, LUT_W'(i)), write_1,
+                                     LUT_W'(i));
+      end
+    end
   end
 
   // Requester-ID table
@@ -191,9 +220,19 @@ module edy_xlate_state
   end
 
   // Lane 1 reads the entry as lane 0's write leaves it
-  assign state_lane_lut_s1[0] = lut_q[lane_state_lut_idx_s1[0]];
+  lut_entry_t [N_SLOT-1:0] lane_entry;
+
+  for (genvar lane = 0; lane < N_SLOT; lane++) begin : g_lane_lut
+    assign lane_entry[lane] = lut_view(
+        lut_fields_q[lane_state_lut_idx_s1[lane]],
+        lut_lo_written_q[lane_state_lut_idx_s1[lane]],
+        lut_hi_written_q[lane_state_lut_idx_s1[lane]]
+    );
+  end
+
+  assign state_lane_lut_s1[0] = lane_entry[0];
   assign state_lane_lut_s1[1] = lut_apply(
-      lut_q[lane_state_lut_idx_s1[1]], lane_state_write_s1[0], lane_state_lut_idx_s1[1]
+      lane_entry[1], lane_state_write_s1[0], lane_state_lut_idx_s1[1]
   );
 
   // Register read-back
@@ -243,6 +282,7 @@ module edy_xlate_state
   logic       [ REG_DATA_W-1:0] win_pair;
   logic       [ REG_DATA_W-1:0] lut_pair;
   logic       [ REG_DATA_W-1:0] rid_pair;
+  lut_entry_t                   read_entry;
   // The decoded size and base checks are not registers of their own
   // verilator lint_off UNUSEDSIGNAL
   win_state_t                   read_win;
@@ -278,11 +318,11 @@ module edy_xlate_state
     endcase
   end
 
+  assign read_entry = lut_view(
+      lut_fields_q[lut_index], lut_lo_written_q[lut_index], lut_hi_written_q[lut_index]
+  );
   assign lut_pair = {
-    lut_q[lut_index].base,
-    {(LUT_ADDR_LSB - 2) {1'b0}},
-    lut_q[lut_index].fabric_only,
-    lut_q[lut_index].valid
+    read_entry.base, {(LUT_ADDR_LSB - 2) {1'b0}}, read_entry.fabric_only, read_entry.valid
   };
   assign rid_pair = {rid_dword(rid_q[2*rid_index+1]), rid_dword(rid_q[2*rid_index])};
 
