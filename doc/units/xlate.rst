@@ -55,12 +55,16 @@ leaves with ``lut_hit`` and ``lut_idx`` set.
 Lookup storage
 --------------
 
-The lookup table is kept in flops, with one read mux per lane and one for register read-back.
+The direct windows and the requester-ID table are flops, because both lanes compare against every
+entry in every cycle. The lookup table is kept in flops too, with one read mux per lane and one for
+register read-back.
 Only two bits of each entry are reset. They mark whether the entry's low half (``LUT_LO``: the
 valid bit, the fabric-only bit and base bits 31 to 12) and its high half (``LUT_HI``) have been
 written since reset. The fields are plain flops, and every read passes them through a mask of the
 two marks, so after reset every entry is invalid and reads as zero whatever its flops hold. At 128
-entries this takes the reset off 6,912 flops and adds 256 reset flops.
+entries this takes the reset off 6,912 flops and adds 256 reset flops. Unit synthesis of one side
+(``make synth SYNTH_TOP=edy_xlate``) gives 17,757 registers, no RAM macros and a cell area of
+9,780 µm², against 17,501 registers and 10,213 µm² with every field reset.
 
 The table does not go behind the RAM wrapper, because one-port copies cannot keep up with the
 writes that the arrival-order rule must apply at once:

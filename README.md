@@ -295,7 +295,10 @@ Each line gives the issue and its reason.
   far host use the single completion path, at one per cycle.
 - A read longer than the split limit is cut at 128-byte boundaries, so it may
   take one tag more than cutting from its start.
-- The lookup entries are flops with reset.
+- The lookup table stays in flops (its fields now without reset), not behind
+  the RAM wrapper: two entry writes can arrive in every beat, and one-port
+  copies of the table cannot take them and still serve both lanes' lookups
+  in arrival order (unit description Translation, section Lookup storage).
 - The simulator of `tools/` runs six of the top-level test modules in CI,
   because the whole top-level suite takes over ten minutes there, most of it
   in `test_targets`. `make -C dv sim-test` runs all of them.
