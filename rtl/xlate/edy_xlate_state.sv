@@ -162,13 +162,15 @@ module edy_xlate_state
   // every entry, and read through lut_view, so an entry is invalid and reads
   // as zero after reset whatever its flops hold.
   for (genvar i = 0; i < N_LUT; i++) begin : g_lut
+    logic hit_0;
+    logic hit_1;
     logic lo_write;
     logic hi_write;
 
-    assign lo_write = (lut_hit(write_0, LUT_W'(i)) && write_0.lut_lo) ||
-        (lut_hit(write_1, LUT_W'(i)) && write_1.lut_lo);
-    assign hi_write = (lut_hit(write_0, LUT_W'(i)) && write_0.lut_hi) ||
-        (lut_hit(write_1, LUT_W'(i)) && write_1.lut_hi);
+    assign hit_0 = lut_hit(write_0, LUT_W'(i));
+    assign hit_1 = lut_hit(write_1, LUT_W'(i));
+    assign lo_write = (hit_0 && write_0.lut_lo) || (hit_1 && write_1.lut_lo);
+    assign hi_write = (hit_0 && write_0.lut_hi) || (hit_1 && write_1.lut_hi);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -181,9 +183,9 @@ module edy_xlate_state
     end
 
     always_ff @(posedge clk) begin
-      if (lut_hit(write_0, LUT_W'(i)) || lut_hit(write_1, LUT_W'(i))) begin
-        lut_fields_q[i] <= lut_apply(lut_apply(lut_fields_q[i], write_0, LUT_W'(i)), write_1,
-                                     LUT_W'(i));
+      if (hit_0 || hit_1) begin
+        lut_fields_q[i] <=
+            lut_apply(lut_apply(lut_fields_q[i], write_0, LUT_W'(i)), write_1, LUT_W'(i));
       end
     end
   end
