@@ -192,8 +192,10 @@ Its own rows decide how it ends:
 * last row flagged bad: its last beat is marked ``nullify``. A write that starts in segment 1
   beside the last row of the write before it takes its flag from ``oq_tx_row_next_bad``, because
   ``oq_tx_row_tlp_bad`` still describes the write that ends in that beat;
-* a row flagged last before the header's row count (the parser closed it early on a link drop):
-  the next beat ends it at once with ``eop`` at dword 0 and ``nullify``;
+* a row flagged last before the header's row count (the parser closed it early on a link drop,
+  or the payload was shorter than the length field): the next beat ends it at once with ``eop``
+  at dword 0 and ``nullify``. A write whose first beat would read two rows starts with one when
+  the front row is flagged last, because the second will never come;
 * no row flagged last at the header's count (more payload than the length field): it is
   nullified and the extra rows are drained up to the flagged one.
 
@@ -283,6 +285,9 @@ the writes that had left before it, and every TLP against the credits.
      - two posted sources merged by number
    * - ``test_nullify_bad``
      - bad and truncated writes, nullified or dropped
+   * - ``test_truncated_first_beat``
+     - writes cut short after their first row whose first beat would read two rows, in either
+       segment
    * - ``test_atomic_requests``
      - AtomicOp operands of 1 to 8 DW
    * - ``test_header_latency``

@@ -293,11 +293,17 @@ module edy_tx_sched
   assign abt_lane_raw[0] = !open_valid && pack_sched_room && !drop_go_raw &&
                        abt_sched_valid[0] && abt_credit_one;
 
+  // A crossing write cut short after its first row has no second row to
+  // wait for, so it starts with one and the row checks end it nullified
+  logic oq_ends_front;
+
+  assign oq_ends_front = oq_sched_row_valid[0] && oq_sched_row_last[0];
+
   // Segment 0
   always_comb begin
     for (int s = 0; s < N_SRC; s++) begin
       elig0[s] = base_ok[s] && order_ok[s] && credit_ok[s] && !open_valid &&
-          (rows_avail[s] >= place0[s].first_rows);
+          ((rows_avail[s] >= place0[s].first_rows) || (s == int'(SRC_OQ) && oq_ends_front));
     end
     elig0[SRC_OQ] = elig0[SRC_OQ] && (!split_sched_need_whole || whole_ok);
   end
@@ -353,7 +359,8 @@ module edy_tx_sched
       same_class = first_go_raw && (SRC_CLASS[s] == first_class);
       rows_offset[s] = 2'd0;
       if (cont_go_raw && (open_src == tx_src_e'(s)) && cont_need) rows_offset[s] = 2'd1;
-      elig1[s] = base_ok[s] && ((rows_offset[s] + 2'(place1[s].first_rows)) <= rows_avail[s]);
+      elig1[s] = base_ok[s] && (((rows_offset[s] + 2'(place1[s].first_rows)) <= rows_avail[s]) ||
+          (s == int'(SRC_OQ) && rows_offset[s] == 2'd0 && oq_ends_front));
       if (same_class) begin
         elig1[s] = elig1[s] && order_ok_next[s] && credit_ok_two[s];
         if (first_class == CLASS_P && !first_posted_pops) elig1[s] = 1'b0;
