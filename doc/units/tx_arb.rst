@@ -347,10 +347,10 @@ Results
    * - 128 queued aborts, controller always ready
      - 64 beats with two aborts, the last out 66 cycles after the first was offered
    * - synthesis of one ``edy_tx_arb`` alone (``make synth SYNTH_TOP=edy_tx_arb``), slow corner
-     - 43,291 cells, 9,555 flops, the layout estimate misses 1.876 ns by 44 ps
+     - 43,396 cells, 9,557 flops, the layout estimate meets 1.876 ns with 20 ps to spare
    * - same run, worst slack with ideal clocks before repair
-     - no flop-to-flop path fails, -131 ps from a unit input (90 endpoints, all from the row
-       inputs of the sources)
+     - -64.6 ps, 144 endpoints, all on paths from the read pointers of the request and
+       rewriter head queues; no path from a unit input fails
 
 The unit is synthesized on its own with every input arriving at 30% of the period, as for the
 controller ports. Earlier changes took these off the decision: the max payload size and the
@@ -361,9 +361,16 @@ that two TLPs of one class take together are read from a table. Since then the h
 registers of the beat stage load in every cycle, because the packer reads them only with a beat,
 so the decision enables none of them, and the next piece's address steps only its page offset.
 
-Every path that still fails starts at a row input of a source (``oq_tx_row_valid``,
-``oq_tx_row_tlp_bad``, ``lcq_tx_row_valid``). At the top level the completion sources drive these
-from ``count != 0`` of their row FIFOs, and the row flags of the crossing source now come from
-flops of the ordering queue through a few gates at most, so they arrive about 400 ps earlier than
-the unit constraints assume. Runs of nearly the same logic differ by up to about 150 ps on these
-paths, where one decision signal drives a hundred loads and nothing is buffered before repair.
+A run of the same design without the start of a write cut short after its first row (see Bad
+writes and nullify) gave -70.8 ps on 32 endpoints, all from the read pointer of the rewriter's
+head queue, and no path from a unit input failed. In earlier runs every failing path started at
+a row input of a source (``oq_tx_row_valid``, ``oq_tx_row_tlp_bad``, ``lcq_tx_row_valid``,
+-131 ps). Runs of nearly the same logic differ by up to about 150 ps on these paths, where one
+decision signal drives a hundred loads and nothing is buffered before repair.
+
+The read pointer of a head queue picks the head entry for the whole width of the data, so it
+drives several hundred loads ahead of the decision. We tried keeping the bits that the
+scheduler decides on, and the head's stamp flag, in a fixed register of each head queue, loaded
+with the entry that the read pointer names after the edge. That took the read pointers off the
+failing paths, but the data credit check from the registered take then set the worst slack at
+-76.1 ps (93 endpoints) for 280 more flops, so the change was not kept.
