@@ -229,7 +229,9 @@ The protocol model passed all 23 of its runs before the lock and atomic RTL
 was written (`make model`, about five minutes) and was not run again.
 
 `make test` passed all 645 of its test cases in the last `.ci/run`, and
-`test_random_long`, listed in `dv/known_failures.txt`, failed as listed.
+`test_random_long`, then listed in `dv/known_failures.txt`, failed as listed.
+Its fault is fixed since, and outside CI it passes at its own seed (see
+Known issues for other seeds).
 `make lint` and `make elab` are clean. Outside CI, the top-level tests passed
 on Verilator with every module at start seed 2 and again at start seed 3,
 and on the simulator of `tools/` from each module's own start seed, before
@@ -244,11 +246,12 @@ Each line gives the issue and its reason.
   before repair, and the layout estimate misses the clock by 120 ps. By unit synthesis
   (`make synth SYNTH_TOP=...`) the ordering queue misses by 249 ps, the
   request path by 222 ps (the atomic engine's ALU register and the splitter's
-  size of the next piece), the egress by 131 ps, only on paths from unit
-  inputs, and the synchronization memory by 59 ps in its ALU add. Three
-  attempts were made on the ordering queue and the egress, and two on the
-  other units. Every unit laid out meets setup after the layout's repair
-  (`make pnr`), but the whole design has not been laid out.
+  size of the next piece), the egress by 65 ps, on paths from the read
+  pointers of its head queues into the scheduler's decision, and the
+  synchronization memory by 59 ps in its ALU add. Three attempts were made
+  on the ordering queue, four on the egress, and two on the other units.
+  Every unit laid out meets setup after the layout's repair (`make pnr`),
+  but the whole design has not been laid out.
 - The layouts of the ordering queue (-9 ps), the request path (-63 ps) and
   the synchronization memory (-65 ps) miss hold, on paths from unit inputs. Their clock
   trees are up to 500 ps deep because of the RAM macros, and the virtual clock
@@ -264,9 +267,17 @@ Each line gives the issue and its reason.
   engine's per-entry state, the tracker's per-tag state and the parked
   requests of the side queue with their operands. The tracker keeps the
   requester fields of its records in RAM.
-- `test_random_long` fails: a write toward host A that was open when link A
-  dropped ends without nullify later than the interface specification allows.
-  Its cause has not been analysed (`dv/known_failures.txt`).
+- `test_random_long` passes at its own seed, and outside CI at seeds 2, 4,
+  5, 7 and 11, but it fails at seeds 3, 6, 8, 9 and 10, each after a link
+  drop and not in the egress. At seeds 3 and 8 an atomic toward the side
+  whose link dropped for a few cycles completes successfully before its old
+  value reached the bridge, and the atomic engine's write reaches that side
+  after the link returns. At seeds 6 and 9 a request toward the dropped side
+  gets Completer Abort where the reference model expects Unsupported
+  Request. At seed 10 the tracker's checker sees a drop command for a record
+  that has already ended (`a_trk_drop_after_end`). Seeds 3 and 9 fail the
+  same way on the RTL before the egress fixes. The causes have not been
+  found.
 - The tracker's proofs are bounded at depth 11 and 12, two and one cycles
   short of the first end of a read cut into pieces, and leave out a requester
   side going down. At depth 12 the safety proof ran past the 900 s limit of
