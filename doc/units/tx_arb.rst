@@ -286,8 +286,8 @@ the writes that had left before it, and every TLP against the credits.
    * - ``test_nullify_bad``
      - bad and truncated writes, nullified or dropped
    * - ``test_truncated_first_beat``
-     - writes cut short after their first row whose first beat would read two rows, in either
-       segment
+     - writes cut short after their first row whose first beat would read two rows, alone in the
+       stream and among others in either segment
    * - ``test_atomic_requests``
      - AtomicOp operands of 1 to 8 DW
    * - ``test_header_latency``

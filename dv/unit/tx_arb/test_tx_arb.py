@@ -225,17 +225,27 @@ async def test_truncated_first_beat(dut):
     """A write cut short after its first row, whose first beat would read two rows, is nullified"""
     env = await start(dut, seed=31)
     rng = env.rng
-    for index in range(24):
+
+    def truncated(index):
         high = index % 2 == 1
         # First payload dword late enough in its row that the first beat reads two rows
         start_dw = rng.randint(5, 15)
         count = rng.randint(16 - start_dw + 1, 100)
         addr = 0x40_0000 + 4096 * index + 4 * start_dw + (0x8_0000_0000 if high else 0)
-        # A short request ahead of some of them puts the write into segment 1
-        if index % 3 == 2:
-            env.add_request(0xA000 + 64 * index, tag=index)
         env.add_posted(addr, payload(rng, count), bad=True, truncate=1, row_delay=rng.randint(0, 2),
                        tag=index)
+
+    # Alone in the stream, so no later row can stand in for the missing one
+    for index in range(8):
+        truncated(index)
+        await env.step(30)
+        assert not env.pending(), f"write {index} cut short after its first row was never sent"
+
+    # Among others, and in segment 1 behind a short request
+    for index in range(8, 32):
+        if index % 3 == 2:
+            env.add_request(0xA000 + 64 * index, tag=index)
+        truncated(index)
         if index % 4 == 0:
             addr, data, first_be, last_be = random_write(env, rng, max_dw=40)
             env.add_posted(addr, data, first_be, last_be, tag=index)
