@@ -238,8 +238,9 @@ under load) after the synchronization memory's full writes began to wait
 behind any read-modify-write.
 
 `make test` passed all 645 of its test cases in the last `.ci/run`, and
-`test_random_long` failed on a write left open at a short link drop, which
-the egress now ends with nullify (the test passes since, outside CI).
+`test_random_long`, then listed in `dv/known_failures.txt`, failed as listed.
+Its fault is fixed since, and outside CI it passes at its own seed (see
+Known issues for other seeds).
 `make lint` and `make elab` are clean. Outside CI, the top-level tests passed
 on Verilator with every module at start seed 2 and again at start seed 3,
 and on the simulator of `tools/` from each module's own start seed, before
@@ -256,9 +257,9 @@ Each line gives the issue and its reason.
   nearly the same logic ranged from 174 to 561 ps), the request path by 284 ps
   (the timeout log's pending count, then the splitter's loading of a new
   request at 246 ps and the atomic engine's ALU result at 187 ps), the egress
-  by 131 ps, only on paths from unit inputs, and the synchronization memory by
+  by 65 ps, on paths from the read pointers of its head queues, and the synchronization memory by
   137 ps in its ALU add, though its layout estimate meets the clock by 5 ps.
-  Four attempts were made on the ordering queue, three on the egress, the
+  Four attempts were made on the ordering queue and the egress, three on the
   splitter and the memory (16-bit carry-select blocks in the add gave -157 ps
   and were dropped), and two on the other units. The layouts of
   the ordering queue and the request path in the table above predate the last
@@ -296,6 +297,17 @@ Each line gives the issue and its reason.
   entries from 45,781 to 34,898 registers in unit synthesis. The whole design
   has not been synthesized since. The tracker keeps the requester fields of
   its records in RAM.
+- `test_random_long` passes at its own seed, and outside CI at seeds 2, 4,
+  5, 7 and 11, but it fails at seeds 3, 6, 8, 9 and 10, each after a link
+  drop and not in the egress. At seeds 3 and 8 an atomic toward the side
+  whose link dropped for a few cycles completes successfully before its old
+  value reached the bridge, and the atomic engine's write reaches that side
+  after the link returns. At seeds 6 and 9 a request toward the dropped side
+  gets Completer Abort where the reference model expects Unsupported
+  Request. At seed 10 the tracker's checker sees a drop command for a record
+  that has already ended (`a_trk_drop_after_end`). Seeds 3 and 9 fail the
+  same way on the RTL before the egress fixes. The causes have not been
+  found.
 - The tracker's proofs are bounded. With the full environment they stop at
   depth 10 (safety) and 12 (time), short of the first end of a read cut into
   pieces in step 13. Only the runs cut down to two requests reach it, at
