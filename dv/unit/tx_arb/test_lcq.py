@@ -340,6 +340,8 @@ async def start(dut, seed, **options):
     bench.drive()
     # The outputs are not reset yet, so no pop may follow them into the first cycle after reset
     dut.tx_lcq_row_pop.value = 0
+    # The side stays up in these tests; the input starts from a random value otherwise
+    dut.err_lcq_down.value = 0
     await ClockCycles(dut.clk, 3)
     dut.rst_n.value = 1
     await bench.step(2)
