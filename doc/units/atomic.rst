@@ -148,6 +148,33 @@ builds the completion with the old value and stamps it with the posted count tow
 requester's egress. The requester therefore never sees an old value whose write has not
 left the bridge.
 
+Completion queue in RAM
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A queue entry is 242 bits wide, so a queue of 32 entries holds 7,744 bits and one of
+64 entries 15,488. Only the head is read, so what an entry is given once at the push
+(the completion record, the old value, the poison flag, the flag that the atomic waits
+for its write, and the write's number, 236 bits) sits in a one-port RAM behind
+``edy_ram_sp``, indexed by the queue slot. The age and the orphan and far-down flags
+change in every entry at once, so they stay in flops, 6 bits per slot.
+
+The head's RAM word is read ahead into a staging register, and the head is valid only
+while that register holds it. When the head leaves, the RAM is read at the next slot in
+the same cycle and the new head is staged one cycle later. The registered compare of the
+head's number also takes a cycle, so a head that waits for its write leaves two cycles
+after the one before it, as with flops. A push cannot wait, so it takes the RAM port
+first. A read of the next head that meets a push goes out one cycle later, so that head
+leaves one cycle late. A push into a queue that is empty, or that empties in the same
+cycle, is staged straight from the pushed data, because its RAM word is only being
+written then.
+
+For example, with the head in slot 5 and slots 6 and 7 waiting, the head leaves in the
+cycle that the engine pushes into slot 0. The push writes slot 0, the read of slot 6 goes
+out in the next cycle, and slot 6 is staged in the cycle after that.
+
+At 8 entries the RAM (1,888 bits) is kept in flops by the wrapper, and at 32 and 64
+entries it is built from macros.
+
 For example, host A sends two emulated FetchAdds of 1 to one line. The first takes lock
 entry 3, reads 7 and writes 8 with number 41, and releases entry 3 in that cycle. The
 second leaves the side queue, takes entry 3 again, and its read is stamped 41 or later, so
@@ -230,7 +257,9 @@ copy of every entry, taken from the lock stage's output when the engine accepts 
 and from the row when the read data arrives. It asserts that every read toward the tracker
 carries the requester ID, tag, address and window of its entry, and that the ALU register
 holds the entry's fields, operands and old value, so a wrong word from either RAM is
-caught where it is used.
+caught where it is used. It also keeps its own copy of the completion queue, written at
+every push, and asserts that the head leaving the queue carries the record, old value,
+poison flag, wait flag and write number pushed for it, in push order.
 
 The atomic tests of the read-path testbench (``make -C dv/unit/np_track atomics``) and the
 top-level atomics tests check the results against the far memory model. Two tests in
@@ -252,6 +281,9 @@ memory afterwards against the testbench's own AtomicOp model.
      - 60 such atomics with fast read data and a far egress that takes a write in 30% of
        the cycles, so data arrives beside the ALU's reads and reads are dropped and made
        again
+
+Both tests also count the cycles in which a push meets a pop of the completion queue and
+those in which a push delays the read of the next head, and fail if either count is zero.
 
 Results
 -------

@@ -55,7 +55,18 @@ module edy_atomic_chk
     input logic [             127:0] alu_old,
     input logic                      accept_beside_read,
     input logic                      data_beside_compute,
-    input logic                      fetch_dropped
+    input logic                      fetch_dropped,
+
+    // The completion queue's push and the head that leaves, read from its RAM
+    input logic               cplq_push,
+    input atm_wait_t          cplq_wdata,
+    input logic               cplq_pop,
+    input np_record_t         cplq_head_rec,
+    input logic       [127:0] cplq_head_data,
+    input logic               cplq_head_poisoned,
+    input logic               cplq_head_wait_sent,
+    input seq_t               cplq_head_seq,
+    input logic               cplq_fetch_delayed
 );
 
   // Checks are armed by the first reset. Flops start from random values and
@@ -263,6 +274,49 @@ module edy_atomic_chk
   c_fetch_dropped :
   cover property (@(posedge clk) disable iff (!armed) fetch_dropped);
 
+  // Completion queue: every head that leaves carries the fields pushed for it, in order
+  atm_wait_t [N_LOCK-1:0] cplq_copy;
+  logic [LOCK_SEL_W-1:0] cplq_copy_write_q;
+  logic [LOCK_SEL_W-1:0] cplq_copy_read_q;
+  logic [LOCK_SEL_W:0] cplq_copy_count_q;
+  atm_wait_t cplq_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cplq_copy_write_q <= '0;
+      cplq_copy_read_q  <= '0;
+      cplq_copy_count_q <= '0;
+    end else begin
+      if (cplq_push) cplq_copy_write_q <= cplq_copy_write_q + 1'b1;
+      if (cplq_pop) cplq_copy_read_q <= cplq_copy_read_q + 1'b1;
+      cplq_copy_count_q <= cplq_copy_count_q + (LOCK_SEL_W + 1)'(cplq_push) -
+                           (LOCK_SEL_W + 1)'(cplq_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cplq_push) cplq_copy[cplq_copy_write_q] <= cplq_wdata;
+  end
+
+  assign cplq_expected = cplq_copy[cplq_copy_read_q];
+
+  a_cplq_push_room :
+  assert property (@(posedge clk) disable iff (!armed)
+      cplq_push |-> 32'(cplq_copy_count_q) < N_LOCK);
+  a_cplq_pop_pushed :
+  assert property (@(posedge clk) disable iff (!armed) cplq_pop |-> cplq_copy_count_q != '0);
+  a_cplq_head_fields :
+  assert property (@(posedge clk) disable iff (!armed)
+      cplq_pop |-> cplq_head_rec == cplq_expected.rec && cplq_head_data == cplq_expected.data &&
+                   cplq_head_poisoned == cplq_expected.poisoned &&
+                   cplq_head_wait_sent == cplq_expected.wait_sent &&
+                   cplq_head_seq == cplq_expected.seq);
+
+  c_cplq_push_pop :
+  cover property (@(posedge clk) disable iff (!armed) cplq_push && cplq_pop);
+  c_cplq_fetch_delayed :
+  cover property (@(posedge clk) disable iff (!armed) cplq_fetch_delayed);
+
   c_engine_write :
   cover property (@(posedge clk) disable iff (!armed) atm_oq_seq_take);
   c_both_release :
@@ -315,6 +369,16 @@ bind edy_np_path edy_atomic_chk #(
     .accept_beside_read(lck_atm_valid && (u_atm.issue_any || u_atm.compute_any)),
     .data_beside_compute(u_atm.data_valid_q && u_atm.compute_any),
     .fetch_dropped    ((u_atm.issue_fetch_q && !u_atm.issue_load) ||
-                       (u_atm.compute_fetch_q && !u_atm.compute_load))
+                       (u_atm.compute_fetch_q && !u_atm.compute_load)),
+    .cplq_push(u_atm.u_cplq.cplq_push),
+    .cplq_wdata(u_atm.u_cplq.cplq_wdata),
+    .cplq_pop(u_atm.u_cplq.head_pop),
+    .cplq_head_rec(u_atm.u_cplq.head_q.rec),
+    .cplq_head_data(u_atm.u_cplq.head_q.data),
+    .cplq_head_poisoned(u_atm.u_cplq.head_q.poisoned),
+    .cplq_head_wait_sent(u_atm.u_cplq.head_q.wait_sent),
+    .cplq_head_seq(u_atm.u_cplq.head_q.seq),
+    .cplq_fetch_delayed(u_atm.u_cplq.cplq_push && !u_atm.u_cplq.head_keep &&
+                        u_atm.u_cplq.count_left != '0)
 );
 // verilator lint_on UNUSEDSIGNAL

@@ -2,7 +2,8 @@
 // Emulated atomics wait here in the order their writes were numbered, which is the
 // order in which the far egress sends them, so only the head compares its number with
 // the egress's sent count. An atomic whose far side goes down first, or that times out,
-// is answered with a Completer Abort instead of its old value.
+// is answered with a Completer Abort instead of its old value. What is written once at
+// the push sits in a one-port RAM, and the head is read ahead into a staging register.
 module edy_atomic_cplq
   import edy_pkg::*;
   import edy_np_pkg::*;
@@ -38,32 +39,70 @@ module edy_atomic_cplq
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  atm_wait_t [  DEPTH-1:0] entry_q;
-  logic      [  PTR_W-1:0] write_ptr_q;
-  logic      [  PTR_W-1:0] read_ptr_q;
-  logic      [COUNT_W-1:0] count_q;
-  atm_wait_t               head;
-  logic                    head_valid;
-  logic                    head_pop;
-  logic                    sent_ok_q;
-  logic                    head_go;
+  // Fields written once at the push
+  typedef struct packed {
+    np_record_t   rec;
+    logic [127:0] data;
+    logic         poisoned;
+    logic         wait_sent;
+    seq_t         seq;
+  } cplq_word_t;
 
-  assign cplq_full  = (count_q == COUNT_W'(DEPTH));
-  assign head       = entry_q[read_ptr_q];
-  assign head_valid = (count_q != '0);
+  logic       [  DEPTH-1:0][AGE_W-1:0] age_q;
+  logic       [  DEPTH-1:0]            orphan_q;
+  logic       [  DEPTH-1:0]            far_down_q;
+  logic       [  PTR_W-1:0]            write_ptr_q;
+  logic       [  PTR_W-1:0]            read_ptr_q;
+  logic       [  PTR_W-1:0]            read_ptr_next;
+  logic       [COUNT_W-1:0]            count_q;
+  logic       [COUNT_W-1:0]            count_left;
+  cplq_word_t                          push_word;
+  cplq_word_t                          ram_rdata;
+  cplq_word_t                          head_q;
+  logic                                head_valid_q;
+  logic                                head_keep;
+  logic                                head_bypass;
+  logic                                fetch;
+  logic                                fetch_q;
+  logic                                head_valid;
+  logic       [  AGE_W-1:0]            head_age;
+  logic                                head_orphan;
+  logic                                head_far_down;
+  logic                                head_pop;
+  logic                                sent_ok_q;
+  logic                                head_go;
+
+  assign cplq_full = (count_q == COUNT_W'(DEPTH));
+  assign read_ptr_next = (read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
+
+  assign push_word.rec = cplq_wdata.rec;
+  assign push_word.data = cplq_wdata.data;
+  assign push_word.poisoned = cplq_wdata.poisoned;
+  assign push_word.wait_sent = cplq_wdata.wait_sent;
+  assign push_word.seq = cplq_wdata.seq;
 
   // Entries age, and are marked orphaned or aborted, all at once. They are read only
   // between push and pop, so they need no reset.
   always_ff @(posedge clk) begin
     for (int e = 0; e < DEPTH; e++) begin
-      atm_wait_t next;
-      next = (cplq_push && write_ptr_q == PTR_W'(e)) ? cplq_wdata : entry_q[e];
-      if (age_tick && next.age < AGE_EXPIRED) begin
-        next.age = next.age + 1'b1;
+      logic [AGE_W-1:0] age;
+      logic             orphan;
+      logic             far_down;
+      if (cplq_push && write_ptr_q == PTR_W'(e)) begin
+        age      = cplq_wdata.age;
+        orphan   = cplq_wdata.orphan;
+        far_down = cplq_wdata.far_down;
+      end else begin
+        age      = age_q[e];
+        orphan   = orphan_q[e];
+        far_down = far_down_q[e];
       end
-      next.orphan   = next.orphan || err_atm_req_down;
-      next.far_down = next.far_down || err_atm_cpl_down;
-      entry_q[e] <= next;
+      if (age_tick && age < AGE_EXPIRED) begin
+        age = age + 1'b1;
+      end
+      age_q[e]      <= age;
+      orphan_q[e]   <= orphan || err_atm_req_down;
+      far_down_q[e] <= far_down || err_atm_cpl_down;
     end
   end
 
@@ -77,30 +116,73 @@ module edy_atomic_cplq
         write_ptr_q <= (write_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
       end
       if (head_pop) begin
-        read_ptr_q <= (read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
+        read_ptr_q <= read_ptr_next;
       end
       count_q <= count_q + COUNT_W'(cplq_push) - COUNT_W'(head_pop);
     end
   end
+
+  // Head staging. The push cannot wait, so it takes the RAM port ahead of the read of
+  // the next head, which then goes out a cycle later. A push that becomes the head at
+  // once is staged straight from its data, because its RAM word is written only now.
+  assign count_left  = count_q - COUNT_W'(head_pop);
+  assign head_keep   = head_valid_q && !head_pop;
+  assign head_bypass = cplq_push && (count_left == '0);
+  assign fetch       = !cplq_push && !fetch_q && !head_keep && (count_left != '0);
+
+  edy_ram_sp #(
+      .WIDTH($bits(cplq_word_t)),
+      .DEPTH(DEPTH)
+  ) u_ram (
+      .clk      (clk),
+      .ram_en   (cplq_push || fetch),
+      .ram_we   (cplq_push),
+      .ram_addr (cplq_push ? write_ptr_q : (head_pop ? read_ptr_next : read_ptr_q)),
+      .ram_wdata(push_word),
+      .ram_rdata(ram_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_q      <= 1'b0;
+      head_valid_q <= 1'b0;
+    end else begin
+      fetch_q      <= fetch;
+      head_valid_q <= head_keep || fetch_q || head_bypass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_q) begin
+      head_q <= ram_rdata;
+    end else if (head_bypass) begin
+      head_q <= push_word;
+    end
+  end
+
+  assign head_valid    = head_valid_q;
+  assign head_age      = age_q[read_ptr_q];
+  assign head_orphan   = orphan_q[read_ptr_q];
+  assign head_far_down = far_down_q[read_ptr_q];
 
   // The compare is registered, so a new head waits a cycle for it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_ok_q <= 1'b0;
     end else begin
-      sent_ok_q <= head_valid && !head_pop && ($signed(tx_atm_posted_sent - head.seq) >= 0);
+      sent_ok_q <= head_valid && !head_pop && ($signed(tx_atm_posted_sent - head_q.seq) >= 0);
     end
   end
 
   logic head_log;
 
   // A timed-out head waits until its timeout can be logged
-  assign head_log = head_valid && (head.age >= AGE_EXPIRED) && !head.far_down && !head.orphan &&
+  assign head_log = head_valid && (head_age >= AGE_EXPIRED) && !head_far_down && !head_orphan &&
                     !err_atm_req_down;
-  assign head_go = head_valid && (!head.wait_sent || sent_ok_q || head.far_down ||
-                                  head.age >= AGE_EXPIRED) && (!head_log || trk_atm_log_ok);
+  assign head_go = head_valid && (!head_q.wait_sent || sent_ok_q || head_far_down ||
+                                  head_age >= AGE_EXPIRED) && (!head_log || trk_atm_log_ok);
   assign atm_trk_log = head_log && head_pop;
-  assign atm_trk_log_rec = head.rec;
+  assign atm_trk_log_rec = head_q.rec;
 
   // Output stage toward the rewriter; an orphan leaves without a completion
   logic                     out_valid_q;
@@ -114,7 +196,7 @@ module edy_atomic_cplq
   assign out_drop  = out_orphan_q || err_atm_req_down;
   assign out_leave = out_valid_q && (out_drop || rw_atm_cpl_ready);
   assign head_pop  = head_go && (!out_valid_q || out_leave);
-  assign abort_now = head.far_down || (head.age >= AGE_EXPIRED);
+  assign abort_now = head_far_down || (head_age >= AGE_EXPIRED);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -125,13 +207,13 @@ module edy_atomic_cplq
     end else begin
       if (head_pop) begin
         out_valid_q    <= 1'b1;
-        out_q.rec      <= head.rec;
+        out_q.rec      <= head_q.rec;
         out_q.status   <= abort_now ? CPL_CA : CPL_SC;
         out_q.no_stamp <= abort_now;
-        out_q.poisoned <= head.poisoned && !abort_now;
-        out_q.data     <= head.data;
-        out_orphan_q   <= head.orphan || err_atm_req_down;
-        out_win_q      <= head.rec.win;
+        out_q.poisoned <= head_q.poisoned && !abort_now;
+        out_q.data     <= head_q.data;
+        out_orphan_q   <= head_orphan || err_atm_req_down;
+        out_win_q      <= head_q.rec.win;
       end else if (out_leave) begin
         out_valid_q <= 1'b0;
       end else if (err_atm_req_down) begin
@@ -144,6 +226,6 @@ module edy_atomic_cplq
   assign atm_rw_cpl       = out_q;
   assign atm_trk_done     = out_leave;
   assign atm_trk_done_win = out_win_q;
-  assign cplq_idle        = !head_valid && !out_valid_q;
+  assign cplq_idle        = (count_q == '0) && !out_valid_q;
 
 endmodule
