@@ -148,15 +148,33 @@ builds the completion with the old value and stamps it with the posted count tow
 requester's egress. The requester therefore never sees an old value whose write has not
 left the bridge.
 
+For example, host A sends two emulated FetchAdds of 1 to one line. The first takes lock
+entry 3, reads 7 and writes 8 with number 41, and releases entry 3 in that cycle. The
+second leaves the side queue, takes entry 3 again, and its read is stamped 41 or later, so
+it reaches node B after the write and reads 8. The first completion (7) leaves once the
+egress has sent number 41.
+
 Completion queue in RAM
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A queue entry is 242 bits wide, so a queue of 32 entries holds 7,744 bits and one of
-64 entries 15,488. Only the head is read, so what an entry is given once at the push
-(the completion record, the old value, the poison flag, the flag that the atomic waits
-for its write, and the write's number, 236 bits) sits in a one-port RAM behind
-``edy_ram_sp``, indexed by the queue slot. The age and the orphan and far-down flags
-change in every entry at once, so they stay in flops, 6 bits per slot.
+64 entries 15,488. Only the head is read, so the fields written once at the push sit in
+a one-port RAM behind ``edy_ram_sp``, indexed by the queue slot, and the fields that
+change in every entry at once stay in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Kept in
+     - Why
+   * - age, orphan and far-down flags (6 bits per slot)
+     - flops
+     - counted or set in every slot in every cycle
+   * - completion record, old value, poison flag, the flag that the atomic waits for
+       its write, and the write's number (236 bits)
+     - RAM
+     - written at the push, read once when the slot becomes the head
 
 The head's RAM word is read ahead into a staging register, and the head is valid only
 while that register holds it. When the head leaves, the RAM is read at the next slot in
@@ -174,12 +192,6 @@ out in the next cycle, and slot 6 is staged in the cycle after that.
 
 At 8 entries the RAM (1,888 bits) is kept in flops by the wrapper, and at 32 and 64
 entries it is built from macros.
-
-For example, host A sends two emulated FetchAdds of 1 to one line. The first takes lock
-entry 3, reads 7 and writes 8 with number 41, and releases entry 3 in that cycle. The
-second leaves the side queue, takes entry 3 again, and its read is stamped 41 or later, so
-it reaches node B after the write and reads 8. The first completion (7) leaves once the
-egress has sent number 41.
 
 Errors
 ------
