@@ -28,6 +28,10 @@ SIM_COCOTB_ENV = PYGPI_PYTHON_BIN='$(shell $(COCOTB_CONFIG) --python-bin)' \
 # log, so the caller must search the log for this marker
 SIM_ASSERT_FAIL = [ProcAssertFail]
 
+# Gate-level runs with the cell models: append to SIM_RUN or SIM_COCOTB. The
+# models' timing checks and path delays are off, so only function is checked.
+SIM_GATE_OPTIONS := -nospecify
+
 # Random start state for SIM_RUN and SIM_COCOTB; append the module name of
 # the design under test. The top-level runner sets SIM_START_SEED to the
 # field {start_seed} and fills in each test module's own seed.
@@ -77,15 +81,12 @@ endef
 # Router
 # The stock OpenROAD flow runs with the router in OpenROAD's place. The
 # recipe sets unit_dir and macros in its shell. The hook writes the router's
-# count of open nets to opens.txt among the reports. A hook after the
-# floorplan lets the virtual clock of the controllers' ports follow the clock
-# tree's latency, because the flow drops variables that it does not know.
+# count of open nets to opens.txt among the reports.
 LAYOUT_EXE ?= $(shell command -v $(LAYPNR))
 PNR_HOOK := $(CURDIR)/tools/pnr_final.tcl
-PNR_ALIGN_HOOK := $(CURDIR)/tools/pnr_floorplan.tcl
 
 define pnr_run
-	OPENROAD_EXE=$(LAYOUT_EXE) POST_FLOORPLAN_TCL=$(PNR_ALIGN_HOOK) POST_FINAL_REPORT_TCL=$(PNR_HOOK) \
+	OPENROAD_EXE=$(LAYOUT_EXE) POST_FINAL_REPORT_TCL=$(PNR_HOOK) \
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/$$unit_dir/flow \
 	  FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) PNR_TOP=$(PNR_TOP) \
@@ -119,7 +120,8 @@ define equiv_run
 	  echo "coarse_cells: true"
 	  echo "clock: ['clk']"
 	  echo "hints: ['in/stages']"
-	  echo "budget_wall_s: $(EQUIV_BUDGET)"
+	  echo "budget_wall_s: $(or $(EQUIV_BUDGET_$(PNR_TOP)),$(EQUIV_BUDGET))"
+	  echo "threads: $(EQUIV_THREADS)"
 	} > $$unit_dir/equiv/job.yaml
 	(cd $$unit_dir/equiv && $(EQCHECK) --config job.yaml) > $$unit_dir/equiv.log 2>&1
 endef
