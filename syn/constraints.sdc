@@ -6,14 +6,26 @@
 # hold keeps only 15 ps for skew that the tree's timing does not see.
 set clk_period 1876
 create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 15 [get_clocks clk]
 
-# The controllers' flops hang on the same clock tree as ours, so their port
-# delays refer to a virtual copy of clk that the layout gives the latency of
-# the tree. Without it every input would need the whole tree's delay in hold
-# buffers.
-create_clock -name clk_ctl -period $clk_period
-set_clock_uncertainty -setup 50 [get_clocks {clk clk_ctl}]
-set_clock_uncertainty -hold 15 [get_clocks {clk clk_ctl}]
+# Reference of the port delays
+# The controllers' flops hang on the same clock tree as ours. Synthesis has
+# no tree, so there the port delays refer to a virtual copy of clk. The
+# layout sets PORTS_ON_TREE, and the delays then count from the clock's
+# arrival at one of our own registers, at each corner. A virtual clock has
+# one latency for all corners, so the slow corner's hold checks took the fast
+# corner's tree, about 250 ps earlier, and every input needed that much in
+# hold buffers.
+if {[info exists ::env(PORTS_ON_TREE)]} {
+  set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
+  set port_clock [list -clock clk -reference_pin $reference_pin]
+} else {
+  create_clock -name clk_ctl -period $clk_period
+  set_clock_uncertainty -setup 50 [get_clocks clk_ctl]
+  set_clock_uncertainty -hold 15 [get_clocks clk_ctl]
+  set port_clock [list -clock clk_ctl]
+}
 
 # Controller ports
 # Both controllers launch and capture on the same clock from flops next to
@@ -22,10 +34,10 @@ set_clock_uncertainty -hold 15 [get_clocks {clk clk_ctl}]
 # and the controllers' capture flops need 20 ps of hold.
 set io_max [expr {0.3 * $clk_period}]
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock clk_ctl $data_inputs
-set_input_delay -min 25 -clock clk_ctl $data_inputs
-set_output_delay -max $io_max -clock clk_ctl [all_outputs]
-set_output_delay -min -20 -clock clk_ctl [all_outputs]
+set_input_delay -max $io_max {*}$port_clock $data_inputs
+set_input_delay -min 25 {*}$port_clock $data_inputs
+set_output_delay -max $io_max {*}$port_clock [all_outputs]
+set_output_delay -min -20 {*}$port_clock [all_outputs]
 
 # Reset
 # The reset net is buffered at placement. Until then we time data pins only,

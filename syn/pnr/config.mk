@@ -23,9 +23,18 @@ export GDS_ALLOW_EMPTY = fakeram.*
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = 0.65
 
+# Hold repair after the clock tree and after global routing aims at 10 ps of
+# hold slack instead of none, because it times with estimated wires and the
+# routed ones can come out faster.
+export HOLD_SLACK_MARGIN = 10
+
 # Hooks of the flow
 PNR_CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)/hold.tcl
 
 # The reset is timed from placement on, once its buffer tree exists
 export RESET_TREE_BUILT = 1
+
+# Port delays count from the clock's arrival at one of the unit's registers,
+# so that each corner sees its own clock tree
+export PORTS_ON_TREE = 1
