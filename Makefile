@@ -40,7 +40,7 @@ VERILATOR_LINT := $(addprefix lint-verilator-,$(BUILDS))
 SLANG_LINT := $(addprefix lint-slang-,$(BUILDS))
 
 .PHONY: all lint test elab mutants coverage model synth pnr pnr-unit clean filelists lint-list
-.PHONY: check-tools format-check
+.PHONY: check-tools format-check netlist-list netlist-test netlist-reset-x
 .PHONY: $(VERILATOR_LINT) $(SLANG_LINT)
 
 all: lint test elab
@@ -144,10 +144,49 @@ model:
 synth: filelists
 	$(synth_run)
 
+# Simulation of the synthesized top level, outside CI
+# The top level is synthesized at the small end of every parameter range,
+# because the simulator needs more memory than this machine can spare for the
+# default build's netlist. The tests learn the build from EDY_* variables, as
+# the netlist has no parameters. The bound checkers cannot bind into gates, so
+# the tests' own checks and the reference model decide. The simulator starts
+# every flop and RAM word at X.
+NETLIST_DIR := $(BUILD)/netlist
+NETLIST_PARAMS ?= $(PARAMS_min)
+NETLIST := $(NETLIST_DIR)/synth/$(TOP).v
+NETLIST_LIST := $(NETLIST_DIR)/netlist.f
+NETLIST_MODULES ?= test_smoke test_atomics
+NETLIST_CASES ?= SmokeTest,test_fetchadds_one_address_both_hosts
+CELL_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(sort $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(CELL_MODEL_DIR)/empty.v
+NETLIST_RUN = $(addprefix EDY_,$(NETLIST_PARAMS)) \
+  SIM_COCOTB="$(SIM_COCOTB) $(SIM_GATE_OPTIONS)" SIM_COCOTB_ENV="$(SIM_COCOTB_ENV)" \
+  $(PYTHON) dv/run/run.py --filelist $(CURDIR)/$(NETLIST_LIST) --bind ''
+
+# Synthesized again when the RTL, the constraints or the script are newer
+$(NETLIST): $(wildcard rtl/*/*.sv) $(SDC) tools/synth.tcl
+	$(MAKE) --no-print-directory synth SYNTH_DIR=$(NETLIST_DIR)/synth SYNTH_PARAMS='$(NETLIST_PARAMS)'
+
+netlist-list: filelists $(NETLIST)
+	test -n "$(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)" || { echo "netlist: no cell models in $(CELL_MODEL_DIR)"; exit 1; }
+	printf '%s\n' $(CURDIR)/$(NETLIST) $(CELL_MODELS) "-f $(CURDIR)/$(SIM_F)" > $(NETLIST_LIST)
+
+# A top-level test of reads, writes and atomics through a window from both sides
+netlist-test: netlist-list
+	$(NETLIST_RUN) --build-dir $(NETLIST_DIR)/test --testcase $(NETLIST_CASES) ext $(NETLIST_MODULES)
+
+# Reset from X: every control output known after reset and through a first transfer
+netlist-reset-x: netlist-list
+	PYTHONPATH=$(CURDIR)/syn/netlist $(NETLIST_RUN) --build-dir $(NETLIST_DIR)/reset_x ext test_reset_x
+
 # Layout of every unit, outside CI
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= $(shell nproc)
+# Equivalence budget in seconds. The request path's proof did not end within
+# 1,200 s, so it gets the checker's own default of two hours.
 EQUIV_BUDGET ?= 1200
+EQUIV_BUDGET_edy_np_path ?= 7200
+EQUIV_THREADS ?= 4
 PNR_UNITS ?= edy_regfile edy_err edy_doorbell edy_rx_parse edy_lcq edy_tx_arb edy_sync_mem \
   edy_xlate edy_ord_queue edy_np_path
 # The request path is laid out at the small end of its tag and lock ranges
@@ -202,4 +241,4 @@ pnr-unit: filelists
 	exit $$status
 
 clean:
-	rm -rf $(LIST_DIR) $(BUILD)/lint $(ELAB_DIR) $(BUILD)/test $(BUILD)/mutants $(BUILD)/synth $(PNR_DIR)
+	rm -rf $(LIST_DIR) $(BUILD)/lint $(ELAB_DIR) $(BUILD)/test $(BUILD)/mutants $(BUILD)/synth $(PNR_DIR) $(NETLIST_DIR)
