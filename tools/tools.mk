@@ -28,9 +28,17 @@ SIM_COCOTB_ENV = PYGPI_PYTHON_BIN='$(shell $(COCOTB_CONFIG) --python-bin)' \
 # log, so the caller must search the log for this marker
 SIM_ASSERT_FAIL = [ProcAssertFail]
 
-# Gate-level runs with the cell models: append to SIM_RUN or SIM_COCOTB. The
-# models' timing checks and path delays are off, so only function is checked.
-SIM_GATE_OPTIONS := -nospecify
+# Gate-level runs: append to SIM_RUN or SIM_COCOTB. Timing checks and path
+# delays are off, so only function is checked. With two build threads the
+# small build's netlist of 927,000 cells ran in 6.5 GB.
+SIM_GATE_OPTIONS := -nospecify --build-threads 2
+
+# Cell models without delays for gate-level runs, written to $(1) from the
+# functions in the cell libraries. With the kit's own Verilog models the
+# small build's netlist passed 10 GB in the simulator while still compiling.
+define cell_models_run
+	$(GATESYN) models $(addprefix --lib ,$(SYNTH_CELL_LIBS)) -o $(1) > $(1).log 2>&1 || { cat $(1).log; exit 1; }
+endef
 
 # Random start state for SIM_RUN and SIM_COCOTB; append the module name of
 # the design under test. The top-level runner sets SIM_START_SEED to the
