@@ -149,16 +149,15 @@ synth: filelists
 # because the simulator needs more memory than this machine can spare for the
 # default build's netlist. The tests learn the build from EDY_* variables, as
 # the netlist has no parameters. The bound checkers cannot bind into gates, so
-# the tests' own checks and the reference model decide. The simulator starts
-# every flop and RAM word at X.
+# the tests' own checks and the reference model decide. The cells are modelled
+# from their libraries' functions, and every flop and RAM word starts at X.
 NETLIST_DIR := $(BUILD)/netlist
 NETLIST_PARAMS ?= $(PARAMS_min)
 NETLIST := $(NETLIST_DIR)/synth/$(TOP).v
 NETLIST_LIST := $(NETLIST_DIR)/netlist.f
 NETLIST_MODULES ?= test_smoke test_atomics
 NETLIST_CASES ?= SmokeTest,test_fetchadds_one_address_both_hosts
-CELL_MODEL_DIR ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-CELL_MODELS = $(sort $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(CELL_MODEL_DIR)/empty.v
+CELL_MODELS := $(NETLIST_DIR)/cells.v
 NETLIST_RUN = $(addprefix EDY_,$(NETLIST_PARAMS)) \
   SIM_COCOTB="$(SIM_COCOTB) $(SIM_GATE_OPTIONS)" SIM_COCOTB_ENV="$(SIM_COCOTB_ENV)" \
   $(PYTHON) dv/run/run.py --filelist $(CURDIR)/$(NETLIST_LIST) --bind ''
@@ -167,9 +166,12 @@ NETLIST_RUN = $(addprefix EDY_,$(NETLIST_PARAMS)) \
 $(NETLIST): $(wildcard rtl/*/*.sv) $(SDC) tools/synth.tcl
 	$(MAKE) --no-print-directory synth SYNTH_DIR=$(NETLIST_DIR)/synth SYNTH_PARAMS='$(NETLIST_PARAMS)'
 
-netlist-list: filelists $(NETLIST)
-	test -n "$(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)" || { echo "netlist: no cell models in $(CELL_MODEL_DIR)"; exit 1; }
-	printf '%s\n' $(CURDIR)/$(NETLIST) $(CELL_MODELS) "-f $(CURDIR)/$(SIM_F)" > $(NETLIST_LIST)
+$(CELL_MODELS): $(MAKEFILE_LIST)
+	mkdir -p $(NETLIST_DIR)
+	$(call cell_models_run,$@)
+
+netlist-list: filelists $(NETLIST) $(CELL_MODELS)
+	printf '%s\n' $(CURDIR)/$(NETLIST) $(CURDIR)/$(CELL_MODELS) "-f $(CURDIR)/$(SIM_F)" > $(NETLIST_LIST)
 
 # A top-level test of reads, writes and atomics through a window from both sides
 netlist-test: netlist-list
