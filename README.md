@@ -105,6 +105,8 @@ every test with its verdict and first failure message.
 | `make model` | the Murphi models of the ordering protocol (outside CI) |
 | `make synth` | synthesis of the default build at 533 MHz on ASAP7 (outside CI) |
 | `make pnr` | synthesis, layout, sign-off checks and equivalence of each unit (outside CI, `syn/README.rst`) |
+| `make netlist-test` | top-level tests of reads, writes and atomics on the synthesized netlist at the small end of every range (outside CI) |
+| `make netlist-reset-x` | the same netlist from unknown flops and RAMs: every control output known after reset and through a first transfer (outside CI) |
 
 `.ci/run` installs what the flow needs and runs `make lint`, `make test`,
 `make elab`, `make mutants`, `make formal` and `make coverage` side by side,
@@ -158,7 +160,8 @@ Synthesis of the default build (`make synth`, ASAP7 slow corner, 1.876 ns
 clock, `syn/constraints.sdc`) gives 1,301,374 cells, of which 327,929 are
 registers, and 136 RAM macros. Its worst setup slack with ideal clocks
 and before any repair is -417 ps, and synthesis estimates that the layout
-(wires, clock tree, port buffers) misses the clock by 120 ps. The table splits registers, macros
+(wires, clock tree, port buffers) misses the clock by 120 ps. The last run,
+with four threads, took 15 minutes and 8.0 GB of memory. The table splits registers, macros
 and the worst endpoint slack of that run by unit, both sides or both request
 paths together. Runs of nearly the same logic differ by 100 to 250 ps in
 these slacks, because the worst paths are unbuffered fan-outs that placement
@@ -189,20 +192,26 @@ port, and proves each routed netlist equal to its RTL. Every unit is laid out
 at the default build, except the request path, which is laid out with 32 tags
 and 8 lock entries at 40% utilization, because at 55% it stopped in global
 routing with congestion. No unit of the table has a router DRC or antenna
-violation, an open net, or a slew or capacitance violation. After the
-layout's repair every unit of the table meets 533 MHz for setup at the WC and
-BC corners, but three miss hold, on paths from unit inputs into deep clock
-trees (see Known issues).
+violation, an open net, or a slew or capacitance violation.
+
+In the layout the port delays now count from the clock's arrival at one of
+the unit's registers at each corner. Before, they referred to a virtual clock
+with one latency for both corners, which took the BC tree's latency and made
+every input miss hold at the WC corner. The ordering queue, the request path
+and the synchronization memory, which missed hold that way, were laid out
+again with the new constraints (`make pnr-unit PNR_TOP=<unit>`). The other
+seven units were not run again, so their figures are from the old
+constraints.
 
 | Unit | Worst setup slack | Worst hold slack | Routed netlist equal to RTL |
 |---|---|---|---|
 | ingress parser | +717 ps | +12 ps | proved |
 | translation | +295 ps | +10 ps | proved |
-| ordering queue | +33 ps | -9 ps | proved |
+| ordering queue | +209 ps | +9 ps | proved |
 | egress | +34 ps | +13 ps | proved |
-| request path, 32 tags, 8 lock entries | +35 ps | -63 ps | undecided in the 1,200 s budget |
+| request path, 32 tags, 8 lock entries | +370 ps | +11 ps | undecided after 3,840 s |
 | local completer | +307 ps | +9 ps | proved |
-| synchronization memory | +51 ps | -65 ps | proved |
+| synchronization memory | +228 ps | +10 ps | proved |
 | error unit | +750 ps | +13 ps | proved |
 | doorbell unit | +367 ps | +15 ps | proved |
 | register file | +307 ps | +12 ps | proved |
@@ -249,16 +258,22 @@ Each line gives the issue and its reason.
   attempts were made on the ordering queue and the egress, and two on the
   other units. Every unit laid out meets setup after the layout's repair
   (`make pnr`), but the whole design has not been laid out.
-- The layouts of the ordering queue (-9 ps), the request path (-63 ps) and
-  the synchronization memory (-65 ps) miss hold, on paths from unit inputs. Their clock
-  trees are up to 500 ps deep because of the RAM macros, and the virtual clock
-  of the ports follows the earliest register, so an input that is captured
-  late in the tree needs more delay than hold repair inserts.
-- The equivalence proof of the request path's routed netlist ran out of its
-  1,200 s budget undecided, so that layout is not proved equal to its RTL.
-- The synthesized netlist of the top level has not been simulated, neither
-  with a top-level test nor from X on the simulator of `tools/`, which a
-  release needs.
+- The layouts of seven units (all but the ordering queue, the request path
+  and the synchronization memory) were not run again after the port delays
+  moved from the virtual clock to a register's clock arrival, so their
+  figures are from the old constraints.
+- The equivalence proof of the request path's routed netlist (32 tags, 8 lock
+  entries) ended undecided again, after 3,840 s of a 4,200 s budget with four
+  threads, so that layout is not proved equal to its RTL. The checker found
+  no partner for 4,262 registers of the routed netlist and suggests naming
+  the reset in the job, which has not been tried. `make pnr` now gives this
+  proof 7,200 s.
+- The synthesized netlist of the top level is simulated only at the small end
+  of every parameter range, with cell models written from the libraries'
+  functions and without delays (`make netlist-test`, `make netlist-reset-x`),
+  because the default build's netlist needs more memory in the simulator
+  than this machine can spare. At gate level only a smoke test, native
+  FetchAdds from both hosts and the reset from X have run.
 - The design is large: 1,301,374 cells and 327,929 registers in synthesis.
   The request paths keep 161,895 of the registers, most of them the atomic
   engine's per-entry state, the tracker's per-tag state and the parked
