@@ -28,6 +28,18 @@ SIM_COCOTB_ENV = PYGPI_PYTHON_BIN='$(shell $(COCOTB_CONFIG) --python-bin)' \
 # log, so the caller must search the log for this marker
 SIM_ASSERT_FAIL = [ProcAssertFail]
 
+# Gate-level runs: append to SIM_RUN or SIM_COCOTB. Timing checks and path
+# delays are off, so only function is checked. With two build threads the
+# small build's netlist of 927,000 cells ran in 6.5 GB.
+SIM_GATE_OPTIONS := -nospecify --build-threads 2
+
+# Cell models without delays for gate-level runs, written to $(1) from the
+# functions in the cell libraries. With the kit's own Verilog models the
+# small build's netlist passed 10 GB in the simulator while still compiling.
+define cell_models_run
+	$(GATESYN) models $(addprefix --lib ,$(SYNTH_CELL_LIBS)) -o $(1) > $(1).log 2>&1 || { cat $(1).log; exit 1; }
+endef
+
 # Random start state for SIM_RUN and SIM_COCOTB; append the module name of
 # the design under test. The top-level runner sets SIM_START_SEED to the
 # field {start_seed} and fills in each test module's own seed.
@@ -77,15 +89,12 @@ endef
 # Router
 # The stock OpenROAD flow runs with the router in OpenROAD's place. The
 # recipe sets unit_dir and macros in its shell. The hook writes the router's
-# count of open nets to opens.txt among the reports. A hook after the
-# floorplan lets the virtual clock of the controllers' ports follow the clock
-# tree's latency, because the flow drops variables that it does not know.
+# count of open nets to opens.txt among the reports.
 LAYOUT_EXE ?= $(shell command -v $(LAYPNR))
 PNR_HOOK := $(CURDIR)/tools/pnr_final.tcl
-PNR_ALIGN_HOOK := $(CURDIR)/tools/pnr_floorplan.tcl
 
 define pnr_run
-	OPENROAD_EXE=$(LAYOUT_EXE) POST_FLOORPLAN_TCL=$(PNR_ALIGN_HOOK) POST_FINAL_REPORT_TCL=$(PNR_HOOK) \
+	OPENROAD_EXE=$(LAYOUT_EXE) POST_FINAL_REPORT_TCL=$(PNR_HOOK) \
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/$$unit_dir/flow \
 	  FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) PNR_TOP=$(PNR_TOP) \
@@ -119,7 +128,8 @@ define equiv_run
 	  echo "coarse_cells: true"
 	  echo "clock: ['clk']"
 	  echo "hints: ['in/stages']"
-	  echo "budget_wall_s: $(EQUIV_BUDGET)"
+	  echo "budget_wall_s: $(or $(EQUIV_BUDGET_$(PNR_TOP)),$(EQUIV_BUDGET))"
+	  echo "threads: $(EQUIV_THREADS)"
 	} > $$unit_dir/equiv/job.yaml
 	(cd $$unit_dir/equiv && $(EQCHECK) --config job.yaml) > $$unit_dir/equiv.log 2>&1
 endef
