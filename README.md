@@ -297,17 +297,19 @@ Each line gives the issue and its reason.
   entries from 45,781 to 34,898 registers in unit synthesis. The whole design
   has not been synthesized since. The tracker keeps the requester fields of
   its records in RAM.
-- `test_random_long` passes at its own seed, and outside CI at seeds 2, 4,
-  5, 7 and 11, but it fails at seeds 3, 6, 8, 9 and 10, each after a link
-  drop and not in the egress. At seeds 3 and 8 an atomic toward the side
-  whose link dropped for a few cycles completes successfully before its old
-  value reached the bridge, and the atomic engine's write reaches that side
-  after the link returns. At seeds 6 and 9 a request toward the dropped side
+- `test_random_long` passes at its own seed, and outside CI at seeds 2, 3,
+  4, 5, 7, 8 and 11, but it fails at seeds 6, 9 and 10, each after a link
+  drop and not in the egress. Seeds 3 and 8 no longer reach the short drop
+  of link B at which they failed before. Those failures fit the reference
+  model giving the read and the write of an emulated atomic to an earlier
+  atomic of the same line and size that the bridge had refused with
+  Completer Abort while side B was still in its down state, not a fault of
+  the atomic engine. At seeds 6 and 9 a request toward the dropped side
   gets Completer Abort where the reference model expects Unsupported
   Request. At seed 10 the tracker's checker sees a drop command for a record
-  that has already ended (`a_trk_drop_after_end`). Seeds 3 and 9 fail the
-  same way on the RTL before the egress fixes. The causes have not been
-  found.
+  that has already ended (`a_trk_drop_after_end`). Seed 9 fails the same
+  way on the RTL before the egress fixes. The causes at seeds 6, 9 and 10
+  have not been found.
 - The tracker's proofs are bounded. With the full environment they stop at
   depth 10 (safety) and 12 (time), short of the first end of a read cut into
   pieces in step 13. Only the runs cut down to two requests reach it, at
