@@ -198,6 +198,8 @@ class NtbModel:
         self.link_change = [None, None]
         self.settle = [None, None]
         self.refused = [[], []]
+        # poisoned requests through a window just before the far link fell, which may see the drop
+        self.poisoned_recent = [[], []]
         self.credits = [{"ph": 0, "pd": 0, "nph": 0, "npd": 0} for _ in range(2)]
         self.rx_serial = [0, 0]
         self.posted = [collections.deque(), collections.deque()]
@@ -284,6 +286,13 @@ class NtbModel:
             if not req.done and req.terminal is None:
                 req.may_abort = True
         self.atomics.link_down(side)
+
+        # a poisoned request of the far host this close to the drop may also be refused as peer down
+        for cycle, entry in self.poisoned_recent[side]:
+            if self.now - cycle <= LINK_SYNC_CYCLES:
+                entry.statuses = (CPL_UR, CPL_CA)
+                self._maybe_error(far, Err.POISONED)
+        self.poisoned_recent[side].clear()
 
         # completions toward the dead side are dropped and its own requests orphaned
         self.local_cpl[side].clear()
@@ -533,6 +542,12 @@ class NtbModel:
             statuses = (verdict.status, CPL_CA) if verdict.peer_down_ok else ()
             self._expect_local(side, self._error_completion(side, tlp, verdict.status), None, optional=optional,
                                statuses=statuses)
+            queue = self.local_cpl[side].get((tlp.req_id, tlp.tag))
+            if verdict.error == Err.POISONED and bar == BAR_WINDOWS and queue and not self.down[side]:
+                far = self.far(side)
+                self.poisoned_recent[far] = [record for record in self.poisoned_recent[far]
+                                             if self.now - record[0] <= LINK_SYNC_CYCLES]
+                self.poisoned_recent[far].append((self.now, queue[-1]))
         elif verdict.dest == Dest.REG:
             self._register_access(side, tlp, optional)
         elif verdict.dest == Dest.SYNC:
