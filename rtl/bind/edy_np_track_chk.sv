@@ -312,7 +312,9 @@ module edy_np_track_chk
     logic [TAG_W-1:0] c;
     c = trk_rw_cmd.rec.tag;
     trk_cmd_live = trk_open[c] && trk_req_id[c] == trk_rw_cmd.rec.req_id && !trk_orphan[c];
-    trk_cmd_shadow = trk_shadow[c] || (trk_open[c] && trk_orphan[c]) ||
+    // The tracker drops a live read's command from the first cycle the requester is down,
+    // while our orphan mark follows a cycle later
+    trk_cmd_shadow = trk_shadow[c] || (trk_open[c] && (trk_orphan[c] || err_trk_req_down)) ||
                      (trk_ended[c] && trk_req_id[c] == trk_rw_cmd.rec.req_id);
     for (int k = 0; k < 2; k++) begin
       trk_abort_take[k] = trk_rw_abort_valid[k] && rw_trk_abort_ready;

@@ -486,6 +486,42 @@ async def test_requester_down_input_buffer(dut):
     assert not bench.events, f"unexpected error events {bench.events[:4]}"
 
 
+@np_test
+async def test_requester_down_at_command(dut):
+    """The requester drops for one cycle exactly when the rewriter takes a command of a live read,
+    which the tracker turns into a drop. Reads after the drops complete normally."""
+    bench = Bench(dut, seed=71, n_tag=N_TAG)
+    await bench.reset()
+    drops = 0
+
+    def drop_at_command(bench):
+        nonlocal drops
+        bench.req_down = 0
+        if drops < 8 and int(dut.trk_rw_cmd_valid.value) and int(dut.rw_trk_cmd_ready.value):
+            bench.req_down = 1
+            drops += 1
+            # Completions the rewriter made already may still leave, because the egress drops them
+            for check in bench.checks.values():
+                if not check.done:
+                    check.expect_nothing = True
+
+    for round_index in range(8):
+        for index in range(6):
+            bench.add_read(0x7700_0000 + (round_index * 8 + index) * 4096, (1, 16, 40, 128, 3, 64)[index], win=1)
+        start = bench.cycle
+        for cycle in range(start + 1, start + 200):
+            bench.hooks[cycle] = drop_at_command
+        await bench.run(200)
+        bench.req_down = 0
+    assert drops == 8, f"requester dropped {drops} times at a command"
+
+    fresh = [bench.add_read(0x7800_0000 + index * 4096, len_dw, win=1) for index, len_dw in enumerate((16, 200, 1))]
+    assert await bench.run_until(bench.all_done, 3000), "reads after the drops did not finish"
+    await bench.run(100)
+    assert all(bench.checks[ident].done for ident in fresh)
+    bench.finish()
+
+
 async def full_table_far_down(dut, bound):
     """Fill the tag table toward a side that goes down; return the cycles to the last abort."""
     bench = Bench(dut, seed=47, n_tag=N_TAG)
