@@ -298,16 +298,12 @@ Each line gives the issue and its reason.
   has not been synthesized since. The tracker keeps the requester fields of
   its records in RAM.
 - `test_random_long` passes at its own seed, and outside CI at seeds 2, 4,
-  5, 7 and 11, but it fails at seeds 3, 6, 8, 9 and 10, each after a link
-  drop and not in the egress. At seeds 3 and 8 an atomic toward the side
-  whose link dropped for a few cycles completes successfully before its old
-  value reached the bridge, and the atomic engine's write reaches that side
-  after the link returns. At seeds 6 and 9 a request toward the dropped side
-  gets Completer Abort where the reference model expects Unsupported
-  Request. At seed 10 the tracker's checker sees a drop command for a record
-  that has already ended (`a_trk_drop_after_end`). Seeds 3 and 9 fail the
-  same way on the RTL before the egress fixes. The causes have not been
-  found.
+  5, 6, 7, 9 and 11, but it fails at seeds 3, 8 and 10, each after a link
+  drop and not in the egress. There an atomic toward the side whose link
+  dropped for a few cycles completes before its old value reached the
+  bridge, or ends with Completer Abort without a cause, and the atomic
+  engine's write reaches that side after the link returns. Seed 3 fails the
+  same way on the RTL before the egress fixes. The cause has not been found.
 - The tracker's proofs are bounded. With the full environment they stop at
   depth 10 (safety) and 12 (time), short of the first end of a read cut into
   pieces in step 13. Only the runs cut down to two requests reach it, at
