@@ -312,19 +312,16 @@ Each line gives the issue and its reason.
   entries from 45,781 to 34,898 registers in unit synthesis. The whole design
   has not been synthesized since. The tracker keeps the requester fields of
   its records in RAM.
-- `test_random_long` passes at its own seed, and outside CI at seeds 2, 3,
-  4, 5, 7, 8 and 11, but it fails at seeds 6, 9 and 10, each after a link
-  drop and not in the egress. Seeds 3 and 8 no longer reach the short drop
-  of link B at which they failed before. Those failures fit the reference
-  model giving the read and the write of an emulated atomic to an earlier
-  atomic of the same line and size that the bridge had refused with
-  Completer Abort while side B was still in its down state, not a fault of
-  the atomic engine. At seeds 6 and 9 a request toward the dropped side
-  gets Completer Abort where the reference model expects Unsupported
-  Request. At seed 10 the tracker's checker sees a drop command for a record
-  that has already ended (`a_trk_drop_after_end`). Seed 9 fails the same
-  way on the RTL before the egress fixes. The causes at seeds 6, 9 and 10
-  have not been found.
+- `test_random_long` passes at its own seed. Outside CI it also passes at
+  seeds 3, 6, 8 and 9 on the RTL as it now stands, and passed at seeds 2, 4,
+  5, 7 and 11 with the egress fix before the rest of this work was merged.
+  It fails at seed 10, where the reference model gives the read and the
+  write of an emulated atomic to an earlier atomic of the same line and size
+  that the bridge had refused with Completer Abort while the far side was
+  still in its down state. The bridge's outcome matches the interface
+  specification, and `test_atomics_link_bounce` reproduces the model fault
+  (`dv/known_failures.txt`). The model must keep both atomics as possible
+  owners of the read until the write data or a completion settles it.
 - The tracker's proofs are bounded. With the full environment they stop at
   depth 10 (safety) and 12 (time), short of the first end of a read cut into
   pieces in step 13. Only the runs cut down to two requests reach it, at
