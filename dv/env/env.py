@@ -217,9 +217,15 @@ class EdyBaseTest(uvm_test):
             await self.env.start(**self.start_options)
             await self.body()
         finally:
+            # A test that fails in its body never reaches the extract phase,
+            # so what it exercised is written here as well
+            self.write_coverage()
             self.drop_objection()
 
     def extract_phase(self):
+        self.write_coverage()
+
+    def write_coverage(self):
         # The database holds every test of the module so far, so one file per
         # module is rewritten after each test and the last write has it all.
         # It is written ahead of the checks, so a test that fails them still
