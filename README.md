@@ -158,35 +158,38 @@ refused.
 ### Synthesis
 
 Synthesis of the default build (`make synth`, ASAP7 slow corner, 1.876 ns
-clock, `syn/constraints.sdc`) gives 1,301,374 cells, of which 327,929 are
-registers, and 136 RAM macros. Its worst setup slack with ideal clocks
-and before any repair is -417 ps, and synthesis estimates that the layout
-(wires, clock tree, port buffers) misses the clock by 120 ps. The last run,
-with four threads, took 15 minutes and 8.0 GB of memory. The table splits registers, macros
-and the worst endpoint slack of that run by unit, both sides or both request
-paths together. Runs of nearly the same logic differ by 100 to 250 ps in
-these slacks, because the worst paths are unbuffered fan-outs that placement
+clock, `syn/constraints.sdc`) gives 1,185,537 cells, of which 283,763 are
+registers, and 144 RAM macros. Its worst setup slack with ideal clocks and
+before any repair is -525 ps, and synthesis estimates that the layout (wires,
+clock tree, port buffers) meets the clock with 65 ps to spare. The run, with
+four threads, took 18 minutes and 8.9 GB of memory. It was made after the side
+queue, the atomic engine's entries and the lookup table's resets had changed,
+but before the atomic engine's completion queue moved into RAM, which takes
+about 7,500 more registers out of each request path. The table compares it
+by unit with the run before those changes, both sides or both request paths
+together. Runs of nearly the same logic differ by 100 to 250 ps in these
+slacks, because the worst paths are unbuffered fan-outs that placement
 repairs.
 
-| Unit | Registers | RAM macros | Worst slack, ideal clocks |
-|---|---|---|---|
-| request paths (lock stage, tracker, atomic engine, rewriter) | 161,895 | 56 | -351 ps |
-| ordering queues | 74,238 | 64 | -417 ps |
-| translation | 34,756 | 0 | -119 ps |
-| egress | 17,670 | 0 | -311 ps |
-| local completers | 11,692 | 0 | -194 ps |
-| ingress parsers | 9,814 | 0 | -74 ps |
-| synchronization memory | 9,040 | 16 | -202 ps |
-| error units | 4,476 | 0 | -354 ps |
-| doorbell unit | 3,894 | 0 | -258 ps |
-| register file | 448 | 0 | met |
+| Unit | Registers before | Registers now | RAM macros before | RAM macros now | Worst slack now, ideal clocks |
+|---|---|---|---|---|---|
+| request paths (lock stage, tracker, atomic engine, rewriter) | 161,895 | 116,647 | 56 | 64 | -451 ps |
+| ordering queues | 74,238 | 74,809 | 64 | 64 | -265 ps |
+| translation | 34,756 | 35,236 | 0 | 0 | -112 ps |
+| egress | 17,670 | 17,641 | 0 | 0 | -525 ps |
+| local completers | 11,692 | 11,754 | 0 | 0 | -375 ps |
+| ingress parsers | 9,814 | 9,818 | 0 | 0 | -99 ps |
+| synchronization memory | 9,040 | 9,040 | 16 | 16 | -16 ps |
+| error units | 4,476 | 4,474 | 0 | 0 | met |
+| doorbell unit | 3,894 | 3,894 | 0 | 0 | -28 ps |
+| register file | 448 | 444 | 0 | 0 | met |
 
-The worst paths of that run cross units, from the egress's source heads into
-the ordering queue's end count and credit take, which unit synthesis does not
-see. The ordering queue has since taken the egress's row pops into registers,
-and the paths between the two units are now timed by their port slacks (see
-the ordering queues' unit description, Timing). The whole design has not been
-synthesized again.
+The worst path of the run lies inside the egress, from its credit take into
+the second packed TLP. Paths that cross units still fail in the whole design:
+from the egress into the local completer (-375 ps), the request path
+(-298 ps) and the ordering queue (-261 ps), from translation into the ordering
+queue (-159 ps), from the register file into translation (-112 ps), and from
+the request path and the ordering queue into the egress (-61 and -47 ps).
 
 ### Layout
 
@@ -246,53 +249,44 @@ model passed all 24 of its runs (`make model`, 18 minutes on one thread
 under load) after the synchronization memory's full writes began to wait
 behind any read-modify-write.
 
-`make test` passed all 645 of its test cases in the last `.ci/run`, and
-`test_random_long`, then listed in `dv/known_failures.txt`, failed as listed.
-Its fault is fixed since, and outside CI it passes at its own seed (see
-Known issues for other seeds).
-`make lint` and `make elab` are clean. Outside CI, the top-level tests passed
-on Verilator with every module at start seed 2 and again at start seed 3,
-and on the simulator of `tools/` from each module's own start seed, before
-the last tests were added. Every unit testbench passed on Verilator at start
-seeds 1, 2 and 3.
+`make test` passed 696 test cases in the last `.ci/run`, with
+`test_atomics_link_bounce`, listed in `dv/known_failures.txt`, failing on the
+reference model fault given there. `make lint` and `make elab` are clean.
+`make formal` passed all 13 proofs in that run, the longest (the lock stage
+at depth 13) in 657 s of its 1,200 s limit on a loaded machine. Outside CI,
+`test_random_long` was also run at ten further seeds (see Known issues). The
+top-level tests ran on the simulator of `tools/` only for the modules of
+`SIM_TESTS` in this release.
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- The design misses 533 MHz in synthesis: -417 ps worst slack with ideal clocks
-  before repair, and the layout estimate misses the clock by 120 ps. By unit synthesis
-  (`make synth SYNTH_TOP=...`) the ordering queue misses by 381 ps (runs of
-  nearly the same logic ranged from 174 to 561 ps), the request path by 284 ps
-  (the timeout log's pending count, then the splitter's loading of a new
-  request at 246 ps and the atomic engine's ALU result at 187 ps), the egress
-  by 65 ps, on paths from the read pointers of its head queues, and the synchronization memory by
-  137 ps in its ALU add, though its layout estimate meets the clock by 5 ps.
-  Four attempts were made on the ordering queue and the egress, three on the
-  splitter and the memory (16-bit carry-select blocks in the add gave -157 ps
-  and were dropped), and two on the other units. The layouts of
-  the ordering queue and the request path in the table above predate the last
-  of these and were not run again. Every unit laid out meets setup after the
-  layout's repair (`make pnr`), but the whole design has not been laid out.
-- Two paths from the ordering queue's flops into the egress's credit take,
-  through `oq_tx_row_valid` and `oq_tx_row_tlp_bad`, miss by 126 and 77 ps by
-  the sum of the two units' port slacks, before repair. The egress alone
-  misses its input budget on both.
-- Unit synthesis of the request path with 32 tags and 8 lock entries
-  (`make synth SYNTH_TOP=edy_np_path SYNTH_PARAMS='N_TAG=32 N_LOCK=8'`) gave
-  -180 ps with ideal clocks before the side queue and the atomic engine's
-  entries moved into RAM and -412 ps after, and the layout estimate met the
-  clock by 9 and 8 ps. Both worst paths run from the rewriter into the
-  tracker, which the move did not touch, so we read the difference as the
-  spread between runs. The atomic engine's ALU register missed by 23 to 138 ps
-  in four runs with the same ALU logic. One attempt on it, a second ALU fixed
-  to a 64-bit FetchAdd so that no size or operation select follows the adder,
-  gave -138 ps and was not kept. The 32-bit add alone takes about a stage at
-  this clock, so the add has to be split over two cycles to close the path.
+- The design misses 533 MHz in synthesis: -525 ps worst slack with ideal
+  clocks before repair (`make synth`), though the layout estimate meets the
+  clock by 65 ps. Paths that cross units miss by up to 375 ps in that run
+  (Synthesis above), so the rule that every signal between units leaves or
+  enters a flop is not met yet. By unit synthesis (`make synth
+  SYNTH_TOP=...`) the ordering queue misses by 381 ps (runs of nearly the same
+  logic ranged from 174 to 561 ps), the request path by 284 ps (the timeout
+  log's pending count, then the splitter's loading of a new request at 246 ps
+  and the atomic engine's ALU result at 187 ps), the egress by 65 ps on paths
+  from the read pointers of its head queues, and the synchronization memory
+  by 137 ps in its ALU add, though its layout estimate meets the clock by
+  5 ps. Four attempts were made on the ordering queue and the egress, three on
+  the splitter and the memory (16-bit carry-select blocks in the add gave
+  -157 ps and were dropped), and two on the other units. The 32-bit add of the
+  atomic ALU alone takes about a stage at this clock, so it has to be split
+  over two cycles to close those paths. Every unit laid out meets setup after
+  the layout's repair (`make pnr`), but the whole design has not been laid
+  out.
 - The layouts of seven units (all but the ordering queue, the request path
   and the synchronization memory) were not run again after the port delays
   moved from the virtual clock to a register's clock arrival, so their
-  figures are from the old constraints.
+  figures are from the old constraints. Every layout in the table was made
+  before the last RTL changes of the egress, the local completer, the
+  ordering queue, the request path, translation and the error unit, so those
+  figures are of older RTL.
 - The equivalence proof of the request path's routed netlist (32 tags, 8 lock
   entries) ended undecided again, after 3,840 s of a 4,200 s budget with four
   threads, so that layout is not proved equal to its RTL. The checker found
@@ -305,13 +299,11 @@ Each line gives the issue and its reason.
   because the default build's netlist needs more memory in the simulator
   than this machine can spare. At gate level only a smoke test, native
   FetchAdds from both hosts and the reset from X have run.
-- The design is large: 1,301,374 cells and 327,929 registers in synthesis,
-  161,895 of them in the request paths. That run predates moving the parked
-  requests of the side queue and the atomic engine's request fields and old
-  values into RAM, which took one request path with 32 tags and 8 lock
-  entries from 45,781 to 34,898 registers in unit synthesis. The whole design
-  has not been synthesized since. The tracker keeps the requester fields of
-  its records in RAM.
+- The design is large: 1,185,537 cells and 283,763 registers in synthesis,
+  116,647 of them in the request paths. The parked
+  requests of the side queue, the atomic engine's request fields, old values
+  and completion queue, and the requester fields of the tracker's records are
+  in RAM.
 - `test_random_long` passes at its own seed. Outside CI it also passes at
   seeds 3, 6, 8 and 9 on the RTL as it now stands, and passed at seeds 2, 4,
   5, 7 and 11 with the egress fix before the rest of this work was merged.
@@ -339,9 +331,6 @@ Each line gives the issue and its reason.
   leaves the local posted FIFO, so an error of a TLP that arrived just behind
   the write can be logged first and then cleared by it (stated in the
   interface specification).
-- The synchronization memory now holds a full write behind any
-  read-modify-write in its data stage, a stricter form of rule P6 of the
-  protocol model, and the model was not run again after that change.
 - cocotbext-pcie's root complex cannot send an AtomicOp to the bridge, so the
   tests send AtomicOps as raw TLPs through the controller model.
 - Two mutant rows (m34, m56) are waived, the most allowed. Each drops the
@@ -353,6 +342,10 @@ Each line gives the issue and its reason.
   far host use the single completion path, at one per cycle.
 - A read longer than the split limit is cut at 128-byte boundaries, so it may
   take one tag more than cutting from its start.
+- The atomic engine's completion queue serves a push before a read of its next
+  head, so a steady run of pushes delays the head by up to one cycle per push.
+  A timed-out head can therefore be answered up to about 64 cycles late at 64
+  lock entries, which no test measures.
 - The lookup table stays in flops (its fields now without reset), not behind
   the RAM wrapper: two entry writes can arrive in every beat, and one-port
   copies of the table cannot take them and still serve both lanes' lookups
