@@ -117,17 +117,22 @@ modules are simulated four at a time, and the two parameter ends are built at
 the same time. The run therefore takes about as long as its longest step.
 
 The steps of the last `.ci/run`, in a fresh clone with an empty HOME on an
-8-core machine, took the times below, and the whole run took 12 minutes 19
-seconds, set by `make coverage`.
+8-core machine that other jobs were loading at its start, took the times
+below, and the whole run took 34 minutes, set by `make coverage`. In that run
+`make coverage` failed, because `test_atomics_link_bounce` fails in its body
+and wrote no cover data, so the coverage check could not run for its module.
+The testbench now writes a module's cover data also when a test fails in its
+body, and `make coverage` was run again alone on the same clone (see
+Measured results). The run of `.ci/run` on the final commit was not repeated.
 
 | Step | Time |
 |---|---|
-| `make lint` | 124 s |
-| `make test` | 513 s |
-| `make elab` | 8 s |
-| `make mutants` | 288 s |
-| `make formal` | 611 s |
-| `make coverage` | 725 s |
+| `make lint` | 436 s |
+| `make test` | 1,348 s |
+| `make elab` | 24 s |
+| `make mutants` | 702 s |
+| `make formal` | 1,174 s |
+| `make coverage` | 2,011 s, failed as above |
 
 The testbench is cocotb 2.1 with pyuvm and cocotb-coverage. Two cocotbext-pcie
 root complexes enumerate the bridge and hold host memory, and a Python
@@ -151,8 +156,8 @@ refused.
 | link-down containment, full tag table | within 400 cycles | 96 cycles at 32 tags, 208 at 256, 336 at 512 (64 queued reads and a posted backlog); 181 cycles with every tag, lock entry and side-queue slot in use | `make test` (`test_link_down_full_tags` at the default and both ends, `test_atomic_containment_full_tables`) |
 | 64-byte reads through a window, 10,000 cycles | not specified | 0.666 completions per cycle, the TX line rate of 64-byte completions | `make -C dv targets` |
 | one-dword register reads back to back, 10,000 cycles | not specified | 0.857 completions per cycle | `make -C dv targets` |
-| line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 98.3% (4,908 of 4,995 lines) | `make coverage` |
-| branch coverage of the same files | at least 90% | 98.4% (3,770 of 3,831 branches) | `make coverage` |
+| line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 98.4% (5,223 of 5,310 lines) | `make coverage` |
+| branch coverage of the same files | at least 90% | 98.7% (4,131 of 4,184 branches) | `make coverage` |
 | cover points named in the test plan | every bin with a goal hit | 23 points, every bin with a goal hit | `make coverage` |
 
 ### Synthesis
