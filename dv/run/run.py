@@ -3,11 +3,13 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import re
 import shlex
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
 import zlib
 from pathlib import Path
@@ -135,16 +137,20 @@ def python_path():
 # Verilator through cocotb's runner
 
 def verilator_build(args, params):
-    from cocotb_tools.runner import get_runner
+    from cocotb_tools import runner as runners
 
     sources, includes, defines = design_files(args.filelist, args.bind)
     build_args = ["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--x-assign", "unique",
-                  "--x-initial", "unique", "-O3", "--output-split", "20000"]
+                  "--x-initial", "unique", "-O3", "--output-split", "20000", "--output-groups", "0"]
     if args.coverage:
         build_args += ["--coverage-line", "--coverage-user"]
+    # Verilator's -j would join the C++ files into as many groups, some of which
+    # compile for ten minutes, and a new count rebuilds the whole model. So the
+    # files stay apart and --jobs sets only the runner's compile jobs, which are
+    # at most four unless told otherwise.
     if args.jobs:
-        build_args += ["-j", str(args.jobs)]
-    runner = get_runner("verilator")
+        runners.MAX_PARALLEL_BUILD_JOBS = args.jobs
+    runner = runners.get_runner("verilator")
     runner.build(
         sources=[str(source) for source in sources],
         includes=[str(include) for include in includes],
@@ -200,10 +206,28 @@ def verilator_test(args, params, modules):
     return failed
 
 
+def read_seconds(path):
+    """CPU seconds per module from a times file as parallel_test writes it, or none."""
+    seconds = {}
+    if path and Path(path).is_file():
+        for line in Path(path).read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 3 and not line.startswith("#"):
+                seconds[fields[0]] = float(fields[2])
+    return seconds
+
+
+def longest_first(modules, seconds):
+    """Modules with no known time first, as they may be long, then the rest by falling time."""
+    unknown = [module for module in modules if module not in seconds]
+    known = sorted((module for module in modules if module in seconds), key=lambda module: -seconds[module])
+    return unknown + known
+
+
 def parallel_test(args, params, modules):
     """Every module in a simulator of its own, args.parallel at a time, each log printed whole."""
     command = [sys.executable, str(Path(__file__).resolve()), "--build-dir", str(args.build_dir),
-               "--seed", str(args.seed)]
+               "--seed", str(args.seed), "--no-record"]
     if args.start_seed:
         command += ["--start-seed", args.start_seed]
     command += [f"--param={name}={value}" for name, value in params.items()]
@@ -213,16 +237,36 @@ def parallel_test(args, params, modules):
 
     def run(module):
         log = args.build_dir / f"log_{module}.txt"
+        started = time.time()
         with open(log, "w") as output:
-            subprocess.run(command + ["test", module], stdout=output, stderr=subprocess.STDOUT, check=False)
-        return module, log
+            process = subprocess.Popen(command + ["test", module], stdout=output, stderr=subprocess.STDOUT)
+            # wait4 gives the CPU time of the module's own simulator too
+            _, _, usage = os.wait4(process.pid, 0)
+            process.returncode = 0
+        return module, log, time.time() - started, usage.ru_utime + usage.ru_stime
 
+    # The slow modules start first, so that the pool does not end on one of them alone
+    order = longest_first(modules, read_seconds(args.order))
     failed = 0
+    times = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.parallel) as pool:
-        for module, log in pool.map(run, modules):
+        for module, log, wall, cpu in pool.map(run, order):
             print(log.read_text(), end="", flush=True)
+            print(f"{module}: {wall:.0f} s, {cpu:.0f} s of CPU", flush=True)
+            times.append((module, wall, cpu))
             failed += count_results(args.build_dir / f"results_{module}.xml")[1]
+    (args.build_dir / "times.txt").write_text(
+        "# module, wall seconds, CPU seconds\n" + "".join(f"{module} {wall:.0f} {cpu:.0f}\n"
+                                                         for module, wall, cpu in times))
     return failed
+
+
+def write_record(args, params, started, ended=None):
+    """What this run covers, for the coverage check that later reads its data."""
+    record = {"modules": args.modules, "testcase": args.testcase, "coverage": args.coverage,
+              "params": params, "started": started, "ended": ended}
+    args.build_dir.mkdir(parents=True, exist_ok=True)
+    (args.build_dir / "run.json").write_text(json.dumps(record, indent=1) + "\n")
 
 
 # Any other simulator, from a command that the make include gives
@@ -295,6 +339,9 @@ def main():
     parser.add_argument("--always", action="store_true")
     parser.add_argument("--jobs", type=int, default=0)
     parser.add_argument("--parallel", type=int, default=1, help="test modules run at the same time")
+    parser.add_argument("--order", default=str(Path(__file__).resolve().parent / "module_times.txt"),
+                        help="times file of an earlier run, whose slowest modules start first")
+    parser.add_argument("--no-record", action="store_true", help=argparse.SUPPRESS)
     parser.add_argument("--sim-cmd", default=os.environ.get("SIM_COCOTB", ""))
     parser.add_argument("--sim-env", default=os.environ.get("SIM_COCOTB_ENV", ""))
     parser.add_argument("--assert-fail", default=os.environ.get("SIM_ASSERT_FAIL", ""),
@@ -318,10 +365,15 @@ def main():
         args.modules = modules_holding(args.modules, names)
         if not args.modules:
             raise SystemExit(f"no test module holds {args.testcase}")
+    started = time.time()
+    if args.action == "test" and not args.no_record:
+        write_record(args, params, started)
     if args.action == "test" and args.parallel > 1 and len(args.modules) > 1:
         failed = parallel_test(args, params, args.modules)
     elif args.action == "test":
         failed = verilator_test(args, params, args.modules)
+    if args.action == "test" and not args.no_record:
+        write_record(args, params, started, time.time())
     else:
         if not args.sim_cmd:
             raise SystemExit("no simulator command: set SIM_COCOTB")
