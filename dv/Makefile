@@ -38,7 +38,9 @@ SIM_TESTS := test_smoke test_reset test_regs test_linkdown test_atomics_protocol
 # Tests that also run at both ends of every parameter range. Each must read CAPS or the
 # build parameters, so it exercises the end it runs at.
 ENDS_TESTS := SmokeTest test_posted_random_mix test_full_tags_posted_flow test_link_down_full_tags \
-  test_lookup_window test_all_windows test_lock_table_capacity test_sync_last_bytes test_sync_hot_address
+  test_lookup_window test_all_windows test_lock_table_capacity test_sync_last_bytes test_sync_hot_address \
+  test_atomic_containment_full_tables test_atomic_containment_pending_writes \
+  test_atomic_containment_pending_writes_backlog
 PARAMS_MIN := N_WIN=2 N_LUT=16 N_TAG=32 N_LOCK=8 SYNC_KIB=16
 PARAMS_MAX := N_WIN=8 N_LUT=256 N_TAG=512 N_LOCK=64 SYNC_KIB=256
 ENDS_DIR ?= $(BUILD_DIR)/ends
@@ -47,7 +49,7 @@ empty :=
 comma := ,
 ENDS_CASES := $(subst $(empty) $(empty),$(comma),$(strip $(ENDS_TESTS)))
 
-.PHONY: build test smoke targets coverage sim-test sim-subset params-ends ends-min ends-max ends-one clean
+.PHONY: build test smoke targets coverage coverage-check sim-test sim-subset params-ends ends-min ends-max ends-one clean
 
 # Verilator model, built once per parameter set
 build:
@@ -68,6 +70,10 @@ targets: build
 # left to the test target, and the check takes whatever data each module wrote.
 coverage:
 	$(MAKE) test COVERAGE=1 || echo "coverage: a test failed, checking the data that was written"
+	$(MAKE) coverage-check
+
+# The check alone, on the data of the last run of every module with COVERAGE=1
+coverage-check:
 	$(PYTHON) $(ROOT)/dv/run/check_coverage.py --build-dir $(BUILD_DIR)/$(PARAM_TAG)_cov $(TESTS)
 
 # The same modules on the simulator that the make include names, from the

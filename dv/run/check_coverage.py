@@ -2,6 +2,7 @@
 """Check the line, branch and cover-point coverage of a top-level coverage run"""
 
 import argparse
+import json
 import re
 import subprocess
 import sys
@@ -215,6 +216,29 @@ def check_points(build_dir, modules, plan, known_path):
     return problems
 
 
+def check_record(build_dir, modules):
+    """The data must come from one run of every module, whole, on this build folder."""
+    path = build_dir / "run.json"
+    if not path.is_file():
+        raise CheckFailed(f"no record of a test run in {build_dir}")
+    record = json.loads(path.read_text())
+    if not record.get("coverage"):
+        raise CheckFailed(f"{path}: the run was not built for coverage")
+    if not record.get("ended"):
+        raise CheckFailed(f"{path}: the run has not ended")
+    if record.get("testcase"):
+        raise CheckFailed(f"{path}: the run was narrowed to {record['testcase']}")
+    left_out = [module for module in modules if module not in record.get("modules", [])]
+    if left_out:
+        raise CheckFailed(f"{path}: the run left out {', '.join(left_out)}")
+    # A data file from before the run would pass for a module that wrote none
+    for module in modules:
+        for name in (f"coverage_{module}.dat", f"coverage_{module}.yml"):
+            data = build_dir / name
+            if data.is_file() and data.stat().st_mtime < record["started"]:
+                raise CheckFailed(f"{data} is older than the run")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("modules", nargs="+", help="test modules of the run")
@@ -224,9 +248,11 @@ def main():
     parser.add_argument("--minimum", type=float, default=90.0, help="line and branch goal, percent")
     args = parser.parse_args()
     try:
+        check_record(args.build_dir, args.modules)
         problems = check_lines(args.build_dir, args.modules, args.minimum)
         problems += check_points(args.build_dir, args.modules, args.plan, args.known)
-    except (CheckFailed, subprocess.CalledProcessError, OSError, yaml.YAMLError) as error:
+    except (CheckFailed, subprocess.CalledProcessError, OSError, ValueError, KeyError,
+            yaml.YAMLError) as error:
         problems = [f"cannot check: {error}"]
     for problem in problems:
         print(f"coverage: FAIL {problem}")
