@@ -82,16 +82,26 @@ format-check:
 	exit $$status
 
 # Tests
+# TEST_JOBS targets run at once, TOP_JOBS top-level modules at once, ENDS_JOBS
+# modules at once at each parameter end, and BUILD_JOBS compile jobs per build.
+# Every target but the top-level suite runs at TEST_NICENESS. TEST_ONLY narrows
+# the run to targets by name, for example 'unit/* model'.
 test:
-	$(PYTHON) scripts/run_tests.py $(if $(TEST_JOBS),--jobs $(TEST_JOBS))
+	$(PYTHON) scripts/run_tests.py $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) $(if $(TOP_JOBS),--top-jobs $(TOP_JOBS)) \
+	  $(if $(ENDS_JOBS),--ends-jobs $(ENDS_JOBS)) $(if $(BUILD_JOBS),--build-jobs $(BUILD_JOBS)) \
+	  $(if $(TEST_NICENESS),--niceness $(TEST_NICENESS)) $(if $(TEST_ONLY),--only $(TEST_ONLY))
 
 # Elaboration by synthesis lint, default parameters
 elab: filelists
 	$(elab_run)
 
-# Line, branch and cover-point coverage of the top-level suite
+# Line, branch and cover-point coverage of the top-level suite. make test runs
+# the suite on the coverage build already, so after it COVERAGE_REUSE=1 checks
+# the data of that run and simulates nothing. The check fails when a module
+# is missing from that run or left no data newer than its start.
 coverage:
-	$(MAKE) -C dv coverage $(if $(COVERAGE_JOBS),JOBS=$(COVERAGE_JOBS) SIM_JOBS=$(COVERAGE_JOBS))
+	$(MAKE) -C dv $(if $(filter 1,$(COVERAGE_REUSE)),coverage-check,coverage) \
+	  $(if $(COVERAGE_JOBS),JOBS=$(COVERAGE_JOBS) SIM_JOBS=$(COVERAGE_JOBS))
 
 # Mutants
 mutants:

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import os
 import signal
 import subprocess
@@ -33,22 +34,35 @@ def start_seed(name):
     return zlib.crc32(name.encode()) % 9999 + 1
 
 
-def find_targets(root):
-    """Name, command, whether it can run, and the folders that hold its results files."""
+def make_vars(**values):
+    """Make variables of the given values, leaving out those not set."""
+    return [f"{name}={value}" for name, value in values.items() if value]
+
+
+def find_targets(root, args):
+    """Name, command, whether it can run, and the folders that hold its results files.
+
+    The longest targets come first, as the pool starts them in this order.
+    """
     dv_makefile = root / "dv" / "Makefile"
     dv_rules = dv_makefile.read_text() if dv_makefile.exists() else ""
     build = root / "build"
-    targets = [("top", ["make", "-C", "dv", "test"], dv_makefile.exists(), [build / "dv" / "default"])]
+
+    # The top-level suite runs on the coverage build, so that make coverage can
+    # check the data of this run instead of simulating the suite again
+    command = ["make", "-C", "dv", "test", "COVERAGE=1"] + make_vars(JOBS=args.build_jobs, SIM_JOBS=args.top_jobs)
+    targets = [("top", command, dv_makefile.exists(), [build / "dv" / "default_cov"])]
+
+    # A subset of the top-level tests at both ends of every parameter range
+    ends_dir = build / "dv" / "ends"
+    command = ["make", "-C", "dv", "params-ends", f"ENDS_DIR={ends_dir}"]
+    command += make_vars(JOBS=args.build_jobs, SIM_JOBS=args.ends_jobs)
+    targets.append(("top-ends", command, "params-ends:" in dv_rules, [ends_dir]))
 
     # A subset of the top-level tests also runs on the simulator of the make include
     simulator_dir = build / "test" / "simulator"
     command = ["make", "-C", "dv", "sim-subset", f"BUILD_DIR={simulator_dir}"]
     targets.append(("top-simulator", command, "sim-subset:" in dv_rules, [simulator_dir]))
-
-    # A subset of the top-level tests at both ends of every parameter range
-    ends_dir = build / "dv" / "ends"
-    targets.append(("top-ends", ["make", "-C", "dv", "params-ends", f"ENDS_DIR={ends_dir}"],
-                    "params-ends:" in dv_rules, [ends_dir]))
 
     # Every unit testbench from a random start state of its own seed, and on the
     # simulator of the make include where the unit has a sim-test goal
@@ -84,10 +98,33 @@ def run_logged(command, log_path, timeout, cwd=None, env=None):
             return "timeout"
 
 
-def run_target(name, command, log_path, timeout):
+def run_target(name, command, log_path, timeout, niceness=0):
+    """Exit code or "timeout", wall seconds and CPU seconds of one target, its simulators included.
+
+    A file NAME.exit beside the log holds the exit code once the target has ended, so that
+    a step that needs one target only can start before the others end.
+    """
     started = time.time()
-    code = run_logged(command, log_path, timeout)
-    return name, code, time.time() - started
+    if niceness:
+        command = ["nice", "-n", str(niceness)] + command
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            if time.time() - started > timeout:
+                os.killpg(process.pid, signal.SIGKILL)
+                _, _, usage = os.wait4(process.pid, 0)
+                log.write(f"\nwall-clock limit of {timeout} s reached\n")
+                code = "timeout"
+                break
+            time.sleep(0.5)
+        process.returncode = 0
+    log_path.with_suffix(".exit").write_text(f"{code}\n")
+    return name, code, time.time() - started, usage.ru_utime + usage.ru_stime
 
 
 def result_files(places, since):
@@ -120,7 +157,13 @@ def read_cases(path, prefix=""):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="targets run at the same time")
+    parser.add_argument("--top-jobs", type=int, default=0, help="top-level modules simulated at the same time")
+    parser.add_argument("--ends-jobs", type=int, default=0, help="modules simulated at the same time at each end")
+    parser.add_argument("--build-jobs", type=int, default=0, help="compile jobs of each top-level build")
+    parser.add_argument("--niceness", type=int, default=0, help="niceness of every target but the top-level suite")
+    parser.add_argument("--only", nargs="*", default=[], help="run only the targets that match, as in unit/*")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit per target, s")
     parser.add_argument("--known", default="dv/known_failures.txt")
     args = parser.parse_args()
@@ -129,7 +172,7 @@ def main():
     log_dir = root / "build" / "test"
     log_dir.mkdir(parents=True, exist_ok=True)
     known = read_known_failures(root / args.known)
-    targets = find_targets(root)
+    targets = find_targets(root, args)
     problems = []
     missing = 0
 
@@ -137,20 +180,29 @@ def main():
     since = time.time() - 1
     outcomes = {}
     places = {}
+    times = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         jobs = []
         for name, command, present, folders in targets:
+            if args.only and not any(fnmatch.fnmatchcase(name, pattern) for pattern in args.only):
+                continue
             if not present:
                 problems.append(f"{name}: cannot run {' '.join(command)}")
                 missing += 1
                 continue
             places[name] = folders
             log_path = log_dir / (name.replace("/", "_") + ".log")
-            jobs.append(pool.submit(run_target, name, command, log_path, args.timeout))
+            log_path.with_suffix(".exit").unlink(missing_ok=True)
+            # The top-level suite is the longest target, so the others yield to it
+            niceness = 0 if name == "top" else args.niceness
+            jobs.append(pool.submit(run_target, name, command, log_path, args.timeout, niceness))
         for job in concurrent.futures.as_completed(jobs):
-            name, code, seconds = job.result()
+            name, code, seconds, cpu = job.result()
             outcomes[name] = code
-            print(f"{name}: exit {code} after {seconds:.0f} s", flush=True)
+            times.append((name, seconds, cpu))
+            print(f"{name}: exit {code} after {seconds:.0f} s, {cpu:.0f} s of CPU", flush=True)
+    (log_dir / "times.txt").write_text("# target, wall seconds, CPU seconds\n"
+                                       + "".join(f"{name} {wall:.0f} {cpu:.0f}\n" for name, wall, cpu in times))
 
     # Collect results, each target from its own folders; the parameter set of a
     # build folder, or the simulator, goes in front of its test names
