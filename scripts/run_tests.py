@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import fnmatch
+import json
 import os
 import signal
 import subprocess
@@ -136,6 +137,19 @@ def result_files(places, since):
     return files
 
 
+def silent_modules(places, since):
+    """(build folder, module) of every module that a top-level run names but that left no test case."""
+    silent = []
+    for place in places:
+        records = sorted(place.rglob("run.json")) if place.is_dir() else []
+        for record in (path for path in records if path.stat().st_mtime >= since):
+            for module in json.loads(record.read_text()).get("modules", []):
+                results = record.parent / f"results_{module}.xml"
+                if not (results.exists() and results.stat().st_mtime >= since and read_cases(results)):
+                    silent.append((record.parent, module))
+    return silent
+
+
 def read_cases(path, prefix=""):
     try:
         tree = ElementTree.parse(path)
@@ -216,6 +230,10 @@ def main():
             if "simulator" in name:
                 prefix = "simulator."
             cases[name].extend(read_cases(path, prefix))
+        # A module that fails to load or stops the simulator writes no test case at all
+        for folder, module in silent_modules(places[name], since):
+            prefix = f"{folder.name}." if name == "top-ends" else ""
+            cases[name].append((module, f"{prefix}{module} (no test case)", "failed"))
 
     passed = skipped = known_seen = 0
     failed = missing
