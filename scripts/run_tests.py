@@ -51,7 +51,8 @@ def find_targets(root, args):
 
     # The top-level suite runs on the coverage build, so that make coverage can
     # check the data of this run instead of simulating the suite again
-    command = ["make", "-C", "dv", "test", "COVERAGE=1"] + make_vars(JOBS=args.build_jobs, SIM_JOBS=args.top_jobs)
+    command = ["make", "-C", "dv", "test", "COVERAGE=1"]
+    command += make_vars(JOBS=args.build_jobs, SIM_JOBS=args.top_jobs)
     targets = [("top", command, dv_makefile.exists(), [build / "dv" / "default_cov"])]
 
     # A subset of the top-level tests at both ends of every parameter range
@@ -138,7 +139,7 @@ def result_files(places, since):
 
 
 def silent_modules(places, since):
-    """(build folder, module) of every module that a top-level run names but that left no test case."""
+    """(build folder, module) of each module that a top-level run names but that left no test case."""
     silent = []
     for place in places:
         records = sorted(place.rglob("run.json")) if place.is_dir() else []
@@ -173,10 +174,11 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
                         help="targets run at the same time")
-    parser.add_argument("--top-jobs", type=int, default=0, help="top-level modules simulated at the same time")
-    parser.add_argument("--ends-jobs", type=int, default=0, help="modules simulated at the same time at each end")
+    parser.add_argument("--top-jobs", type=int, default=0, help="top-level modules simulated at once")
+    parser.add_argument("--ends-jobs", type=int, default=0, help="modules simulated at once at each end")
     parser.add_argument("--build-jobs", type=int, default=0, help="compile jobs of each top-level build")
-    parser.add_argument("--niceness", type=int, default=0, help="niceness of every target but the top-level suite")
+    parser.add_argument("--niceness", type=int, default=0,
+                        help="niceness of every target but the top-level suite")
     parser.add_argument("--only", nargs="*", default=[], help="run only the targets that match, as in unit/*")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit per target, s")
     parser.add_argument("--known", default="dv/known_failures.txt")
@@ -215,8 +217,8 @@ def main():
             outcomes[name] = code
             times.append((name, seconds, cpu))
             print(f"{name}: exit {code} after {seconds:.0f} s, {cpu:.0f} s of CPU", flush=True)
-    (log_dir / "times.txt").write_text("# target, wall seconds, CPU seconds\n"
-                                       + "".join(f"{name} {wall:.0f} {cpu:.0f}\n" for name, wall, cpu in times))
+    lines = "".join(f"{name} {wall:.0f} {cpu:.0f}\n" for name, wall, cpu in times)
+    (log_dir / "times.txt").write_text("# target, wall seconds, CPU seconds\n" + lines)
 
     # Collect results, each target from its own folders; the parameter set of a
     # build folder, or the simulator, goes in front of its test names
