@@ -43,7 +43,8 @@ def make_vars(**values):
 def find_targets(root, args):
     """Name, command, whether it can run, and the folders that hold its results files.
 
-    The longest targets come first, as the pool starts them in this order.
+    The top-level targets are the longest, so they come first, as the pool starts
+    the targets in this order.
     """
     dv_makefile = root / "dv" / "Makefile"
     dv_rules = dv_makefile.read_text() if dv_makefile.exists() else ""
