@@ -136,6 +136,9 @@ def python_path():
 
 # Verilator through cocotb's runner
 
+FAST_OPTIMIZATION = "-O1"
+
+
 def verilator_build(args, params):
     from cocotb_tools import runner as runners
 
@@ -151,6 +154,19 @@ def verilator_build(args, params):
     if args.jobs:
         runners.MAX_PARALLEL_BUILD_JOBS = args.jobs
     runner = runners.get_runner("verilator")
+
+    # The model's code compiles with -O1 in place of the makefile's -Os. A large
+    # file of the top level then takes 18 s of CPU instead of 166 s, and the
+    # modules simulate about 15% slower. The initial code keeps its -O0, which
+    # -CFLAGS would raise, and which compiles many times faster than -O1.
+    make_commands = runner._build_command
+
+    def build_commands():
+        commands = make_commands()
+        commands[-1].append(f"OPT_FAST={FAST_OPTIMIZATION}")
+        return commands
+
+    runner._build_command = build_commands
     runner.build(
         sources=[str(source) for source in sources],
         includes=[str(include) for include in includes],
