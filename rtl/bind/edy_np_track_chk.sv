@@ -5,7 +5,8 @@ module edy_np_track_chk
   import edy_np_pkg::*;
 #(
     parameter int unsigned N_TAG     = N_TAG_DEF,
-    parameter int unsigned STALL_MAX = 3
+    parameter int unsigned STALL_MAX = 3,
+    parameter int unsigned DRAIN_MAX = 64
 ) (
     input logic clk,
     input logic rst_n,
@@ -278,6 +279,7 @@ module edy_np_track_chk
   logic        [15:0] trk_req_id      [N_ORIG];
   logic        [ 3:0] trk_age         [N_ORIG];
   int unsigned        trk_stall       [N_ORIG];
+  int unsigned        trk_drain       [N_ORIG];
   logic               trk_lck_take;
   logic               trk_atm_take;
   logic               trk_cmd_take;
@@ -289,6 +291,8 @@ module edy_np_track_chk
   logic               trk_handed;
   logic               trk_stall_cycle;
   logic               trk_stalled;
+  logic               trk_late;
+  logic               trk_late_end;
 
   function automatic logic [3:0] trk_aged(input logic [3:0] age, input logic tick);
     return (tick && age < AGE_EXPIRED) ? age + 1'b1 : age;
@@ -322,8 +326,19 @@ module edy_np_track_chk
                           trk_req_id[trk_rw_abort[k].rec.tag] == trk_rw_abort[k].rec.req_id;
     end
     trk_stalled = 1'b0;
+    trk_late = 1'b0;
     for (int t = 0; t < N_ORIG; t++) begin
       if (trk_open[t] && !trk_orphan[t] && trk_stall[t] > STALL_MAX) trk_stalled = 1'b1;
+      if (trk_open[t] && !trk_orphan[t] && !err_trk_req_down && trk_drain[t] > DRAIN_MAX) begin
+        trk_late = 1'b1;
+      end
+    end
+    // An end that came after the request's expiry
+    trk_late_end = trk_cmd_end && trk_cmd_live && trk_drain[trk_rw_cmd.rec.tag] != 0;
+    for (int k = 0; k < 2; k++) begin
+      if (trk_abort_take[k] && trk_abort_live[k] && trk_drain[trk_rw_abort[k].rec.tag] != 0) begin
+        trk_late_end = 1'b1;
+      end
     end
   end
 
@@ -337,6 +352,7 @@ module edy_np_track_chk
         trk_req_id[t] <= '0;
         trk_age[t]    <= '0;
         trk_stall[t]  <= 0;
+        trk_drain[t]  <= 0;
       end
     end else begin
       for (int t = 0; t < N_ORIG; t++) begin
@@ -345,6 +361,9 @@ module edy_np_track_chk
           trk_stall[t] <= trk_stall[t] + 1;
         end else if (trk_handed) begin
           trk_stall[t] <= 0;
+        end
+        if (trk_open[t] && trk_age[t] == AGE_EXPIRED) begin
+          trk_drain[t] <= trk_drain[t] + 1;
         end
         if (trk_open[t] && err_trk_req_down) begin
           trk_orphan[t] <= 1'b1;
@@ -370,6 +389,7 @@ module edy_np_track_chk
         trk_req_id[lck_trk_np.req.hdr.tag] <= lck_trk_np.req.hdr.req_id;
         trk_age[lck_trk_np.req.hdr.tag] <= trk_aged(lck_trk_np.req.age, trk_oq_age_tick);
         trk_stall[lck_trk_np.req.hdr.tag] <= 0;
+        trk_drain[lck_trk_np.req.hdr.tag] <= 0;
       end
       if (trk_atm_take) begin
         trk_open[atm_trk_rd.lck.req.hdr.tag] <= 1'b1;
@@ -380,6 +400,7 @@ module edy_np_track_chk
         trk_req_id[atm_trk_rd.lck.req.hdr.tag] <= atm_trk_rd.lck.req.hdr.req_id;
         trk_age[atm_trk_rd.lck.req.hdr.tag] <= trk_aged(atm_trk_rd.lck.req.age, trk_oq_age_tick);
         trk_stall[atm_trk_rd.lck.req.hdr.tag] <= 0;
+        trk_drain[atm_trk_rd.lck.req.hdr.tag] <= 0;
       end
     end
   end
@@ -406,7 +427,12 @@ module edy_np_track_chk
       (trk_cmd_end && trk_abort_take[1] |-> trk_rw_abort[1].rec.tag != trk_rw_cmd.rec.tag));
   a_trk_end_in_time :
   assert property (@(posedge clk) disable iff (!armed) !trk_stalled);
+  // Owed requests end within the slack after the tick that expires them
+  a_trk_end_by_bound :
+  assert property (@(posedge clk) disable iff (!armed) !trk_late);
 
+  c_trk_late_end :
+  cover property (@(posedge clk) disable iff (!armed) trk_late_end);
   c_abort_pair :
   cover property (@(posedge clk) disable iff (!armed) abort_push == 2'b11);
   c_down_flush :

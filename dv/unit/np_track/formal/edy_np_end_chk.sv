@@ -4,6 +4,7 @@ module edy_np_end_chk
   import edy_np_pkg::*;
 #(
     parameter  int unsigned STALL_MAX = 3,
+    parameter  int unsigned DRAIN_MAX = 15,
     localparam int unsigned N_ARRIVAL = 32,
     localparam int unsigned ID_W      = $clog2(N_ARRIVAL)
 ) (
@@ -29,7 +30,8 @@ module edy_np_end_chk
     input logic                  tx_trk_np_ready,
     input err_evt_t [N_SLOT-1:0] trk_err_evt,
     input logic                  age_tick_q,
-    input logic                  err_trk_req_down
+    input logic                  err_trk_req_down,
+    input logic                  err_trk_cpl_down
 );
 
   logic            lck_take;
@@ -145,6 +147,30 @@ module edy_np_end_chk
     end
   end
 
+  // Cycles each request has stayed open since it expired, and whether it came in young, so
+  // that the covers can tell an end by timeout from an end of a request that came expired
+  logic [N_ARRIVAL-1:0][5:0] drain_q;
+  logic [N_ARRIVAL-1:0]      young_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+      young_q <= '0;
+    end else begin
+      for (int r = 0; r < N_ARRIVAL; r++) begin
+        if (open_q[r] && age_q[r] == AGE_EXPIRED && drain_q[r] != '1) drain_q[r] <= drain_q[r] + 1'b1;
+      end
+      if (lck_take) begin
+        drain_q[lck_id] <= '0;
+        young_q[lck_id] <= (lck_trk_np.req.age < AGE_EXPIRED);
+      end
+      if (atm_take) begin
+        drain_q[atm_id] <= '0;
+        young_q[atm_id] <= (atm_trk_rd.lck.req.age < AGE_EXPIRED);
+      end
+    end
+  end
+
   // Checks
   logic                 bad_data;
   logic                 bad_end;
@@ -152,6 +178,7 @@ module edy_np_end_chk
   logic                 bad_drop;
   logic                 two_ends;
   logic                 overdue;
+  logic                 late;
 
   logic [N_ARRIVAL-1:0] owed;
   logic                 bad_orphan;
@@ -170,8 +197,10 @@ module edy_np_end_chk
                (cmd_end && abort_take[1] && abort_id[1] == cmd_id) ||
                (abort_take == 2'b11 && abort_id[0] == abort_id[1]);
     overdue = 1'b0;
+    late    = 1'b0;
     for (int r = 0; r < N_ARRIVAL; r++) begin
       if (owed[r] && run_q[r] > 4'(STALL_MAX)) overdue = 1'b1;
+      if (owed[r] && drain_q[r] > 6'(DRAIN_MAX)) late = 1'b1;
     end
   end
 
@@ -204,6 +233,36 @@ module edy_np_end_chk
     end
   end
 
+  // An end by timeout: a request that came in young, expired inside and got a Completer
+  // Abort with the far side up all along
+  logic                 far_down_seen_q;
+  logic [N_ARRIVAL-1:0] timeout_end;
+  logic [N_ARRIVAL-1:0] end_at_bound;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) far_down_seen_q <= 1'b0;
+    else if (err_trk_cpl_down) far_down_seen_q <= 1'b1;
+  end
+
+  always_comb begin
+    for (int r = 0; r < N_ARRIVAL; r++) begin
+      timeout_end[r]  = end_now[r] && young_q[r] && age_q[r] == AGE_EXPIRED && owed[r] &&
+                        !far_down_seen_q && !err_trk_cpl_down;
+      end_at_bound[r] = end_now[r] && owed[r] && drain_q[r] == 6'(DRAIN_MAX);
+    end
+  end
+
+`ifdef NP_END_BOUND
+  always_comb begin
+    if (rst_n) begin
+      cover (timeout_end != '0);
+      cover (cmd_end && timeout_end[cmd_id] && trk_rw_cmd.action == ACT_END);
+      cover (split_full_end && drain_q[cmd_id] == '0);
+      cover (split_full_end && drain_q[cmd_id] != '0);
+      cover (end_at_bound != '0);
+    end
+  end
+`else
   // The reach run has no engine reads and goes deep enough for the end of a read in pieces
   always_comb begin
     if (rst_n) begin
@@ -224,11 +283,14 @@ module edy_np_end_chk
 `endif
     end
   end
+`endif
 
   // The safety proof and the time proof read the same checker
   always_comb begin
     if (rst_n) begin
-`ifdef NP_END_TIME
+`ifdef NP_END_BOUND
+      assert (!late);
+`elsif NP_END_TIME
       assert (!overdue);
 `else
       assert (!bad_data);
@@ -243,7 +305,13 @@ module edy_np_end_chk
 
 endmodule
 
-bind edy_np_track edy_np_end_chk u_end_chk (
+`ifndef NP_END_DRAIN
+`define NP_END_DRAIN 15
+`endif
+
+bind edy_np_track edy_np_end_chk #(
+    .DRAIN_MAX(`NP_END_DRAIN)
+) u_end_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .lck_trk_np_valid  (lck_trk_np_valid),
@@ -262,5 +330,6 @@ bind edy_np_track edy_np_end_chk u_end_chk (
     .tx_trk_np_ready   (tx_trk_np_ready),
     .trk_err_evt       (trk_err_evt),
     .age_tick_q        (trk_oq_age_tick),
-    .err_trk_req_down  (err_trk_req_down)
+    .err_trk_req_down  (err_trk_req_down),
+    .err_trk_cpl_down  (err_trk_cpl_down)
 );

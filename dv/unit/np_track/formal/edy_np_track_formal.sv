@@ -5,6 +5,8 @@ module edy_np_track_formal
   import edy_np_pkg::*;
 #(
     parameter int unsigned       TICK_SPACING = 4,
+    parameter int unsigned       TICK_PERIOD  = 5,
+    parameter int unsigned       READY_GAP    = 2,
     parameter int unsigned       LCK_MAX      = 15,
     parameter int unsigned       ATM_MAX      = 15,
     parameter logic        [2:0] READ_REQ_MAX = 3'd5,
@@ -202,6 +204,15 @@ module edy_np_track_formal
       end else begin
         assume (lck_first_be != 4'h0 && lck_last_be != 4'h0);
       end
+`ifdef NP_END_BOUND
+      // The parser lets enables with holes through, and the pieces of such a read do not add
+      // up to its byte count, so its last piece never ends it. The time bound takes the
+      // contiguous enables that the PCIe rules ask for.
+      if (dwords > 11'd2 || (dwords == 11'd2 && lck_addr[2])) begin
+        assume (lck_first_be inside {4'hF, 4'hE, 4'hC, 4'h8});
+        assume (lck_last_be inside {4'h1, 4'h3, 4'h7, 4'hF});
+      end
+`endif
     end else begin
       assume (lck_first_be == 4'hF && lck_last_be == ((dwords == 11'd1) ? 4'h0 : 4'hF));
       if (lck_kind_pick == 2'd3) begin
@@ -351,6 +362,32 @@ module edy_np_track_formal
     if (!rst_n) assume (!age_tick);
     if (tick_gap_q != '0) assume (!age_tick);
   end
+
+`ifdef NP_END_BOUND
+  // For the time bound the ticks come every TICK_PERIOD cycles, and the rewriter and the
+  // abort path are never held back for more than READY_GAP cycles in a row
+  logic [3:0] tick_wait_q;
+  logic [3:0] cmd_wait_q;
+  logic [3:0] abort_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tick_wait_q  <= '0;
+      cmd_wait_q   <= '0;
+      abort_wait_q <= '0;
+    end else begin
+      tick_wait_q  <= age_tick ? 4'd1 : tick_wait_q + 4'd1;
+      cmd_wait_q   <= rw_cmd_ready ? 4'd0 : cmd_wait_q + 4'd1;
+      abort_wait_q <= abort_ready ? 4'd0 : abort_wait_q + 4'd1;
+    end
+  end
+
+  always_comb begin
+    if (tick_wait_q >= 4'(TICK_PERIOD)) assume (age_tick);
+    if (cmd_wait_q >= 4'(READY_GAP)) assume (rw_cmd_ready);
+    if (abort_wait_q >= 4'(READY_GAP)) assume (abort_ready);
+  end
+`endif
 
   // Lock entries in use
   logic                       rel_valid;
