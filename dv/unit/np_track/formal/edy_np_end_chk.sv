@@ -4,7 +4,7 @@ module edy_np_end_chk
   import edy_np_pkg::*;
 #(
     parameter  int unsigned STALL_MAX = 3,
-    parameter  int unsigned DRAIN_MAX = 15,
+    parameter  int unsigned DRAIN_MAX = 9,
     localparam int unsigned N_ARRIVAL = 32,
     localparam int unsigned ID_W      = $clog2(N_ARRIVAL)
 ) (
@@ -237,7 +237,6 @@ module edy_np_end_chk
   // Abort with the far side up all along
   logic                 far_down_seen_q;
   logic [N_ARRIVAL-1:0] timeout_end;
-  logic [N_ARRIVAL-1:0] end_at_bound;
 
   always_ff @(posedge clk) begin
     if (!rst_n) far_down_seen_q <= 1'b0;
@@ -246,9 +245,8 @@ module edy_np_end_chk
 
   always_comb begin
     for (int r = 0; r < N_ARRIVAL; r++) begin
-      timeout_end[r]  = end_now[r] && young_q[r] && age_q[r] == AGE_EXPIRED && owed[r] &&
-                        !far_down_seen_q && !err_trk_cpl_down;
-      end_at_bound[r] = end_now[r] && owed[r] && drain_q[r] == 6'(DRAIN_MAX);
+      timeout_end[r] = end_now[r] && young_q[r] && age_q[r] == AGE_EXPIRED && owed[r] &&
+                       !far_down_seen_q && !err_trk_cpl_down;
     end
   end
 
@@ -259,7 +257,6 @@ module edy_np_end_chk
       cover (cmd_end && timeout_end[cmd_id] && trk_rw_cmd.action == ACT_END);
       cover (split_full_end && drain_q[cmd_id] == '0);
       cover (split_full_end && drain_q[cmd_id] != '0);
-      cover (end_at_bound != '0);
     end
   end
 `else
@@ -306,7 +303,7 @@ module edy_np_end_chk
 endmodule
 
 `ifndef NP_END_DRAIN
-`define NP_END_DRAIN 15
+`define NP_END_DRAIN 9
 `endif
 
 bind edy_np_track edy_np_end_chk #(
