@@ -194,8 +194,8 @@ ticks counted from the age it was accepted with, as the tracker counts it. A req
 when it arrives marked as one, or when the requester side is down in the cycle it is accepted or
 in any cycle while it is open. An orphan is owed nothing, so nothing may go toward its requester
 any more, while the data of an orphaned engine read still goes to the engine and ends that read.
-One define selects the safety properties or the time property, so each proof asserts only its
-own.
+Defines select the safety properties, the stall property or the time bound, so each proof
+asserts only its own.
 
 .. list-table::
    :header-rows: 1
@@ -217,6 +217,9 @@ own.
      - ``a_trk_ends_differ``
    * - a live request that has expired ends with no run of more than 3 stalled cycles
      - ``a_trk_end_in_time``
+   * - a live request ends within a fixed number of cycles after the tick that expires it
+       (8 in the proof, 64 in the SVA)
+     - ``a_trk_end_by_bound``
 
 The SVA of the orphan rule sits at the rewriter's outputs in ``edy_np_track_chk``, where an
 orphan's completion would fail to match an open request.
@@ -328,6 +331,77 @@ cover of both runs is reached, in the step given below.
      - beyond the depth (13)
      - 13
 
+Time bound
+~~~~~~~~~~
+
+The stall property does not bound the work handed on ahead of a request, so a third run
+(``np_end_bound``) bounds the time itself. The checker keeps the age of every request in ticks,
+starting from the age it was accepted with and counting ticks as the tracker does, and from the
+cycle in which that age reaches ``AGE_EXPIRED`` it counts the cycles the request stays open. A
+request that is still owed an end may stay open for at most 8 cycles after it expired
+(``NP_END_DRAIN``). Orphans are exempt, as in the other properties.
+
+For this run the wrapper holds its environment to three more rules:
+
+* An age tick comes every 5 cycles, the first in one of the first 6 cycles. A request accepted
+  with age ``a`` therefore expires at most (9 - ``a``) x 5 cycles after it was accepted, and the
+  proof bounds its whole stay by (9 - ``a``) x 5 + 8 cycles, or 53 cycles for a request that
+  arrives with age 0.
+* The rewriter takes a command, and the abort path an abort, at least once in every 3 cycles.
+  A piece stops ageing once its completions have landed and then waits for the rewriter, so
+  without such a rule nothing bounds the time.
+* Reads have contiguous byte enables, as the PCIe rules and the interface specification ask for
+  every read but one of one dword or a quadword-aligned one of two dwords (see below).
+
+The run uses the cut-down sizes of the ``_reach`` runs with reads of at most 32 dwords. The
+pieces are 128 bytes, and a read no longer than a piece goes whole, so every read is one piece
+here and two reads make at most two pieces. A completion may still come in parts, since the
+far side can end it on any RCB.
+
+The proof is bounded at 22 cycles. With a bound of 7 cycles it fails in step 13, and with 8 it
+holds to step 22, so the longest stay after expiry that the run can reach is 8 cycles, and it
+is reached 9 steps before the end of the proof. Every request that expires by step 13 is
+followed for its whole bound. In the worst case two requests expire with the same tick, one of
+them an orphan whose requester went down in the cycle it arrived. The orphan's piece has
+landed, so the service path takes it first and drops it, and the expired read's Completer Abort
+follows. Each of the two commands waits 2 cycles for the rewriter, so the abort is taken 8
+cycles after the expiry.
+
+The cover run ``np_end_bound_cover`` (12 cycles, smtbmc with yices) reaches:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover
+     - step
+   * - a request that arrived young ends with a Completer Abort after its expiry, far side up
+     - 3
+   * - the same on the service path, after its piece went to the far side
+     - 7
+   * - a read ends with its data, forwarded whole after it came back in two completions
+     - 9
+
+Reads of two pieces were tried too, with reads of up to 64 dwords that touch at most two
+128-byte lines (``READ_SPAN_DW``). The covers above and the end of a read in two pieces are
+reached there (the last in step 13), but the bound is not closed. A bound of 12 cycles fails in
+step 21, where the second piece of a read times out behind the first, which in turn waited
+behind the other read's piece, and every command waits for the rewriter. Each step of that run
+took about twice as long, so a depth that reaches its worst case does not fit the CI limit.
+
+The first run with reads of up to 64 dwords allowed any non-zero byte enables, as the parser
+passes them, and failed on a read of 33 dwords at 0x1FC with First BE 0011b and Last BE 0001b.
+Its byte count is 129 (first to last enabled byte), but its first piece, a single dword, is
+counted as a one-dword read of 2 bytes, so its two pieces carry 2 and 125 bytes. The forward of
+its last piece leaves 2 bytes owed, and the read never ends toward its requester. The interface
+specification makes such a request malformed (Classification and errors), so the fault is the
+parser's missing check. The wrapper now hands the tracker only contiguous enables in the time
+bound. With reads of one piece the case cannot arise.
+
+At real scale the bound checker holds the same property with the specification's 64 cycles, so
+``a_trk_end_by_bound`` fires when a live request is still open 64 cycles after the tick that
+expires it. That tick comes at most 9T/8 after the ordering queue accepted the request, so an
+end within 64 cycles of it is within the specification's 9T/8 + 64 cycles at the tracker.
+
 What is proved of the invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -344,14 +418,15 @@ for the steps within its depth, counted from reset.
 * No end for an orphan. Once the requester side has gone down, its requests get no completion
   and no abort, even after the side comes back. The data of an orphaned engine read still goes
   to the engine. Same runs and depths as above.
-* At least one end within the bound. This is not proved as such, because no bounded run reaches
-  the timeout of a request that starts young, and the proofs do not bound the work ahead of a
-  request. What is proved is that once a request has expired (the wrapper may hand it over with
-  any age, so expiry is reached in the first cycles), the tracker never stalls for more than 3
-  cycles in a row before the request has ended (``np_end_time`` to 12 cycles with the full
-  environment, ``np_end_time_reach`` to 14 cycles with the cut-down one). The bound at real
-  scale follows from that, as worked out above. The top-level SVA ``a_completion_in_time``
-  checks the whole bound in every simulation.
+* At least one end within the bound. Once a request has expired, the tracker never stalls for
+  more than 3 cycles in a row before the request has ended (``np_end_time`` to 12 cycles with
+  the full environment, ``np_end_time_reach`` to 14 cycles with the cut-down one). With a
+  rewriter and an abort path that are never held back for more than 2 cycles in a row, ticks
+  every 5 cycles and two reads of one piece each, a request ends at most 8 cycles after it
+  expired (``np_end_bound`` to 22 cycles), so within (9 - ``a``) x 5 + 8 cycles of its
+  acceptance with age ``a``. The bound at real scale follows from the stall property, as worked
+  out above. The SVA ``a_trk_end_by_bound`` and the top-level ``a_completion_in_time`` check
+  the whole bound in every simulation.
 
 The time proof leaves everything around the tracker free. The far egress may hold requests
 back for the whole proof, completions may arrive on both lanes in every beat, and an age tick
@@ -367,9 +442,11 @@ one of these back, and each found a fault of the tracker that has since been men
   on.
 
 The tracker takes its first request in cycle 1, so up to 9 requests arrive in the full safety
-proof. Neither property has been made inductive. abc pdr ran for 8 minutes on the safety
+proof. None of the tracker's properties has been made inductive. abc pdr ran for 8 minutes on the safety
 properties, cut down to two requests and an engine read, and proved none of them, and smtbmc with yices needed longer per step than abc bmc3
-on both environments, so all four runs are bounded and use bmc3.
+on both environments, so all runs are bounded and use bmc3. Induction of the time bound would
+need a measure of the work left ahead of every request in the tracker (its pieces, chain links,
+service stages and record RAM) tied to the checker's count, and was not tried.
 
 Results
 -------
@@ -461,12 +538,30 @@ Results
      - 14 cycles
      - all nine covers reached
      - 347 s
+   * - ``np_end_bound``, an expired request ends within 8 cycles
+     - as above, cut down, reads of one piece, the three rules of the time bound
+     - abc bmc3
+     - 22 cycles
+     - pass
+     - 512 s
+   * - ``np_end_bound_cover``, ends by timeout and the end of a read in two completions
+     - as above
+     - smtbmc yices
+     - 12 cycles
+     - all three covers reached
+     - 122 s
 
 The run times are those of ``make formal FORMAL_JOBS=2`` on the shared 8-core machine, under a
 load of about 20 from other jobs, and include yosys's preparation of each model. The whole target
 took 18 minutes 6 seconds. The proofs add up to 35 minutes, so three at a time they take about
 12 minutes under that load, and the longest proof uses 29% of its limit. On the quieter machine
 of earlier runs the same egress proofs took 32 s, a fifth of these times.
+
+The two time-bound runs were added later and timed with the tracker's eight proofs alone
+(``make formal FORMAL_PROOFS="<the eight .sby files>" FORMAL_JOBS=3``), under a load of about
+22. The other six tracker proofs passed again in that run, in 158 to 234 s, so the figures are
+comparable with the rest of the table. The new proofs add about 11 minutes of proof time, and
+``np_end_bound`` uses 43% of its limit.
 
 Every proof was also made to fail. Each change below was made in a scratch copy of the
 repository, and all but one made the proof fail with a counterexample.
@@ -542,6 +637,13 @@ repository, and all but one made the proof fail with a counterexample.
      - the splitter's abort waits until its previous timeout log has left (``split_log_ok`` only
        with no log pending)
      - fails in step 8
+   * - ``np_end_bound``
+     - a bound of 7 cycles instead of 8
+     - fails in step 13, the worst case above
+   * - ``np_end_bound``
+     - reads of up to 64 dwords, byte enables as the parser passes them, a bound of 16 cycles
+       and 26 steps
+     - fails in step 25, the read with holes in its enables above
 
 The side-queue change survives because order within a line does not depend on which eligible slot
 goes first. A parked request waits on the slots of its line ahead of it, so it cannot become
@@ -561,7 +663,10 @@ counted beats (with the limit lowered to 7 the assertion fires 6 times, at 8 nev
 the 9-beat worst case that the prover found. The tracker's assertions pass in the read path unit
 tests at 32, 256 and 512 tags on Verilator and at 256 tags on the simulator of the make include
 (``make -C dv/unit/np_track sim-test``). With the stall limit lowered to 0, ``a_trk_end_in_time``
-fires in ``test_timeout_short`` on both. At the top level it fired in
+fires in ``test_timeout_short`` on both. ``a_trk_end_by_bound`` passes in the read path unit tests
+at 32 and 256 tags on Verilator (``make -C dv/unit/np_track tags256 tags32``) and in the
+top-level modules ``test_timeout``, ``test_reads`` and ``test_linkdown`` (``make -C dv test``).
+With its limit lowered from 64 to 2 cycles it fires in ``test_timeout_short``. At the top level it fired in
 ``test_dr4_timeout_from_acceptance`` and ``test_m4_late_completion_at_1us``, where a read was
 issued in the cycle of an age tick and timed out a tick late, until a piece counted the tick of
 its issue cycle. Note that a cocotb test on
@@ -575,9 +680,15 @@ What is not proved
   completions is checked only by the unit and top-level tests. They run at 32 tags and never
   fill the tag table. With the full environment they reach about 9 requests in 10 cycles and
   stop short of the first end of a read cut into pieces. Only the cut-down runs, with two
-  requests from the lock stage, no engine read and pieces of 128 bytes, reach that end. They
-  bound the runs of stalled cycles after a request expires, not the work handed on ahead of it,
-  so that every request ends at all is not proved.
+  requests from the lock stage, no engine read and pieces of 128 bytes, reach that end.
+* The time bound of 8 cycles after expiry is proved only to 22 cycles from reset, for two
+  requests from the lock stage with one piece each, no engine read, ticks every 5 cycles and a
+  rewriter and abort path that never wait more than 2 cycles. It is not inductive, so a longer
+  run could still find a longer stay. With reads in two pieces the stay grows to at least 13
+  cycles, and no bound was proved there. At real scale only the simulations check it, against
+  the specification's 64 cycles.
+* Reads with holes in their byte enables are kept out of the time bound, because the parser does
+  not yet refuse them as the interface specification requires.
 * The lock stage is proved to 13 cycles with up to 11 requests and to 14 cycles with 3, at 8
   entries. Progress of parked requests is not proved.
 * The egress proof covers the scheduler and split unit, not the head queues, credit unit and

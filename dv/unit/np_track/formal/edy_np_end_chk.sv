@@ -4,7 +4,7 @@ module edy_np_end_chk
   import edy_np_pkg::*;
 #(
     parameter  int unsigned STALL_MAX = 3,
-    parameter  int unsigned DRAIN_MAX = 9,
+    parameter  int unsigned DRAIN_MAX = 8,
     localparam int unsigned N_ARRIVAL = 32,
     localparam int unsigned ID_W      = $clog2(N_ARRIVAL)
 ) (
@@ -30,8 +30,9 @@ module edy_np_end_chk
     input logic                  tx_trk_np_ready,
     input err_evt_t [N_SLOT-1:0] trk_err_evt,
     input logic                  age_tick_q,
-    input logic                  err_trk_req_down,
-    input logic                  err_trk_cpl_down
+    input logic                     err_trk_req_down,
+    input logic                     err_trk_cpl_down,
+    input slot_event_t [N_SLOT-1:0] slot_event
 );
 
   logic            lck_take;
@@ -250,13 +251,28 @@ module edy_np_end_chk
     end
   end
 
+  // Pieces whose data came in more than one completion, by the tracker's tag
+  logic [N_ARRIVAL-1:0] part_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      part_q <= '0;
+    end else begin
+      if (cmd_take) part_q[trk_rw_cmd.slot[ID_W-1:0]] <= 1'b0;
+      for (int s = 0; s < N_SLOT; s++) begin
+        if (slot_event[s].valid && slot_event[s].hdr_update && slot_event[s].result.write &&
+            !slot_event[s].result.final_cpl)
+          part_q[slot_event[s].tag[ID_W-1:0]] <= 1'b1;
+      end
+    end
+  end
+
 `ifdef NP_END_BOUND
   always_comb begin
     if (rst_n) begin
+      cover (cmd_end && cmd_full && part_q[trk_rw_cmd.slot[ID_W-1:0]]);
       cover (timeout_end != '0);
       cover (cmd_end && timeout_end[cmd_id] && trk_rw_cmd.action == ACT_END);
-      cover (split_full_end && drain_q[cmd_id] == '0);
-      cover (split_full_end && drain_q[cmd_id] != '0);
     end
   end
 `else
@@ -303,7 +319,7 @@ module edy_np_end_chk
 endmodule
 
 `ifndef NP_END_DRAIN
-`define NP_END_DRAIN 9
+`define NP_END_DRAIN 8
 `endif
 
 bind edy_np_track edy_np_end_chk #(
@@ -328,5 +344,6 @@ bind edy_np_track edy_np_end_chk #(
     .trk_err_evt       (trk_err_evt),
     .age_tick_q        (trk_oq_age_tick),
     .err_trk_req_down  (err_trk_req_down),
-    .err_trk_cpl_down  (err_trk_cpl_down)
+    .err_trk_cpl_down  (err_trk_cpl_down),
+    .slot_event        (slot_event)
 );

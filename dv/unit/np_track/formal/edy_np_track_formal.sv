@@ -11,6 +11,7 @@ module edy_np_track_formal
     parameter int unsigned       ATM_MAX      = 15,
     parameter logic        [2:0] READ_REQ_MAX = 3'd5,
     parameter int unsigned       READ_DW_MAX  = 1024,
+    parameter int unsigned       READ_SPAN_DW = 2048,
     parameter int unsigned       CPL_TAG_W    = TAG_W,
     parameter int unsigned       CPL_LEN_W    = 10,
     parameter int unsigned       CPL_COUNT_W  = 12
@@ -199,6 +200,7 @@ module edy_np_track_formal
     if (!lck_atomic) begin
       assume (12'(lck_addr) + 12'(dwords) <= 12'd1024);
       assume (dwords <= 11'(READ_DW_MAX));
+      assume (12'(lck_addr[6:2]) + 12'(dwords) <= 12'(READ_SPAN_DW));
       if (dwords == 11'd1) begin
         assume (lck_last_be == 4'h0);
       end else begin
