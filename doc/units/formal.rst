@@ -359,12 +359,12 @@ here and two reads make at most two pieces. A completion may still come in parts
 far side can end it on any RCB.
 
 The proof is bounded at 22 cycles. With a bound of 7 cycles it fails in step 13, and with 8 it
-holds to step 22, so the longest stay after expiry that the run can reach is 8 cycles, and it
-is reached 9 steps before the end of the proof. Every request that expires by step 13 is
-followed for its whole bound. In the worst case two requests expire with the same tick, one of
-them an orphan whose requester went down in the cycle it arrived. The orphan's piece has
-landed, so the service path takes it first and drops it, and the expired read's Completer Abort
-follows. Each of the two commands waits 2 cycles for the rewriter, so the abort is taken 8
+holds through the last step, so the longest stay after expiry that the run can reach is 8 cycles.
+It is first reached in step 13, 8 steps before the last step of the proof, and every request that
+expires by step 12 is followed for its whole bound. In the worst case two requests expire with the
+same tick, one of them an orphan whose requester went down in the cycle it arrived. The orphan's
+piece has landed, so the service path takes it first and drops it, and the expired read's Completer
+Abort follows. Each of the two commands waits 2 cycles for the rewriter, so the abort is taken 8
 cycles after the expiry.
 
 The cover run ``np_end_bound_cover`` (12 cycles, smtbmc with yices) reaches:
@@ -385,8 +385,9 @@ Reads of two pieces were tried too, with reads of up to 64 dwords that touch at 
 128-byte lines (``READ_SPAN_DW``). The covers above and the end of a read in two pieces are
 reached there (the last in step 13), but the bound is not closed. A bound of 12 cycles fails in
 step 21, where the second piece of a read times out behind the first, which in turn waited
-behind the other read's piece, and every command waits for the rewriter. Each step of that run
-took about twice as long, so a depth that reaches its worst case does not fit the CI limit.
+behind the other read's piece, and every command waits for the rewriter. The stay after expiry
+grows there with the work ahead of the request, and no run deeper than 24 steps was made, so its
+worst case is not known.
 
 The first run with reads of up to 64 dwords allowed any non-zero byte enables, as the parser
 passes them, and failed on a read of 33 dwords at 0x1FC with First BE 0011b and Last BE 0001b.
@@ -442,9 +443,10 @@ one of these back, and each found a fault of the tracker that has since been men
   on.
 
 The tracker takes its first request in cycle 1, so up to 9 requests arrive in the full safety
-proof. None of the tracker's properties has been made inductive. abc pdr ran for 8 minutes on the safety
-properties, cut down to two requests and an engine read, and proved none of them, and smtbmc with yices needed longer per step than abc bmc3
-on both environments, so all runs are bounded and use bmc3. Induction of the time bound would
+proof. None of the tracker's properties has been made inductive. abc pdr ran for 8 minutes on
+the safety properties, cut down to two requests and an engine read, and proved none of them, and
+smtbmc with yices needed longer per step than abc bmc3 on both environments, so all runs are
+bounded and use bmc3. Induction of the time bound would
 need a measure of the work left ahead of every request in the tracker (its pieces, chain links,
 service stages and record RAM) tied to the checker's count, and was not tried.
 
@@ -559,7 +561,7 @@ of earlier runs the same egress proofs took 32 s, a fifth of these times.
 
 The two time-bound runs were added later and timed with the tracker's eight proofs alone
 (``make formal FORMAL_PROOFS="<the eight .sby files>" FORMAL_JOBS=3``), under a load of about
-22. The other six tracker proofs passed again in that run, in 158 to 234 s, so the figures are
+22. The other six tracker proofs passed again in that run, in 117 to 364 s, so the figures are
 comparable with the rest of the table. The new proofs add about 11 minutes of proof time, and
 ``np_end_bound`` uses 43% of its limit.
 
@@ -666,12 +668,12 @@ tests at 32, 256 and 512 tags on Verilator and at 256 tags on the simulator of t
 fires in ``test_timeout_short`` on both. ``a_trk_end_by_bound`` passes in the read path unit tests
 at 32 and 256 tags on Verilator (``make -C dv/unit/np_track tags256 tags32``) and in the
 top-level modules ``test_timeout``, ``test_reads`` and ``test_linkdown`` (``make -C dv test``).
-With its limit lowered from 64 to 2 cycles it fires in ``test_timeout_short``. At the top level it fired in
-``test_dr4_timeout_from_acceptance`` and ``test_m4_late_completion_at_1us``, where a read was
-issued in the cycle of an age tick and timed out a tick late, until a piece counted the tick of
-its issue cycle. Note that a cocotb test on
-that simulator still passes when a concurrent assertion fails, so its log must be searched for the
-failure.
+With its limit lowered from 64 to 2 cycles it fires in ``test_timeout_short``. At the top level
+``a_trk_end_in_time`` fired in ``test_dr4_timeout_from_acceptance`` and
+``test_m4_late_completion_at_1us``, where a read was issued in the cycle of an age tick and timed
+out a tick late, until a piece counted the tick of its issue cycle. Note that a cocotb test on
+that simulator still passes when a concurrent assertion fails, so its log must be searched for
+the failure.
 
 What is not proved
 ------------------

@@ -30,8 +30,8 @@ module edy_np_end_chk
     input logic                  tx_trk_np_ready,
     input err_evt_t [N_SLOT-1:0] trk_err_evt,
     input logic                  age_tick_q,
-    input logic                     err_trk_req_down,
-    input logic                     err_trk_cpl_down,
+    input logic                  err_trk_req_down,
+    input logic                  err_trk_cpl_down,
     input slot_event_t [N_SLOT-1:0] slot_event
 );
 
@@ -148,8 +148,7 @@ module edy_np_end_chk
     end
   end
 
-  // Cycles each request has stayed open since it expired, and whether it came in young, so
-  // that the covers can tell an end by timeout from an end of a request that came expired
+  // Cycles open since expiry, and whether each request came in young
   logic [N_ARRIVAL-1:0][5:0] drain_q;
   logic [N_ARRIVAL-1:0]      young_q;
 
@@ -159,7 +158,9 @@ module edy_np_end_chk
       young_q <= '0;
     end else begin
       for (int r = 0; r < N_ARRIVAL; r++) begin
-        if (open_q[r] && age_q[r] == AGE_EXPIRED && drain_q[r] != '1) drain_q[r] <= drain_q[r] + 1'b1;
+        if (open_q[r] && age_q[r] == AGE_EXPIRED && drain_q[r] != '1) begin
+          drain_q[r] <= drain_q[r] + 1'b1;
+        end
       end
       if (lck_take) begin
         drain_q[lck_id] <= '0;
@@ -267,6 +268,7 @@ module edy_np_end_chk
     end
   end
 
+  // The time bound's covers: a read answered in two completions and ends by timeout
 `ifdef NP_END_BOUND
   always_comb begin
     if (rst_n) begin
@@ -298,7 +300,7 @@ module edy_np_end_chk
   end
 `endif
 
-  // The safety proof and the time proof read the same checker
+  // The safety, stall and time-bound proofs read the same checker
   always_comb begin
     if (rst_n) begin
 `ifdef NP_END_BOUND
