@@ -666,7 +666,7 @@ the 9-beat worst case that the prover found. The tracker's assertions pass in th
 tests at 32, 256 and 512 tags on Verilator and at 256 tags on the simulator of the make include
 (``make -C dv/unit/np_track sim-test``). With the stall limit lowered to 0, ``a_trk_end_in_time``
 fires in ``test_timeout_short`` on both. ``a_trk_end_by_bound`` passes in the read path unit tests
-at 32 and 256 tags on Verilator (``make -C dv/unit/np_track tags256 tags32``) and in the
+at 32, 256 and 512 tags on Verilator (``make -C dv/unit/np_track``) and in the
 top-level modules ``test_timeout``, ``test_reads`` and ``test_linkdown`` (``make -C dv test``).
 With its limit lowered from 64 to 2 cycles it fires in ``test_timeout_short``. At the top level
 ``a_trk_end_in_time`` fired in ``test_dr4_timeout_from_acceptance`` and
