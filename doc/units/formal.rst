@@ -443,13 +443,13 @@ one of these back, and each found a fault of the tracker that has since been men
   on.
 
 The tracker takes its first request in cycle 1, so up to 9 requests arrive in the full safety
-proof. None of the tracker's properties has been made inductive. abc pdr ran for 8 minutes on
-the safety properties, cut down to two requests and an engine read, and proved none of them, and
-smtbmc with yices needed longer per step than abc bmc3 on both environments, so all runs are
-bounded and use bmc3. abc pdr also ran on the time bound's model
-for 16 minutes outside CI and stopped in frame 9 without a proof. Induction by hand would need a
-measure of the work left ahead of every request in the tracker (its pieces, chain links, service
-stages and record RAM) tied to the checker's count, and was not tried.
+proof. None of the tracker's properties has been made inductive. abc pdr ran for 8 minutes on the
+safety properties, cut down to two requests and an engine read, and proved none of them, and smtbmc
+with yices needed longer per step than abc bmc3 on both environments, so all runs are bounded and
+use bmc3. abc pdr also ran on the time bound's model for 16 minutes outside CI and stopped in frame
+9 without a proof. Induction by hand would need a measure of the work left ahead of every request
+in the tracker (its pieces, chain links, service stages and record RAM) tied to the checker's
+count, and was not tried.
 
 Results
 -------
