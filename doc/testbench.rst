@@ -249,6 +249,14 @@ outcome that the specification allows around them.
 * A host read of 4, 8 or 16 bytes at an operand address looks the same at the
   far side as the read of an emulated atomic. The model gives the read to the
   older request, and the tests avoid such pairs while both are in flight.
+* An atomic that may still be refused as peer down, or never sent, and a later
+  atomic of the same line, size and attributes send the same read toward the
+  far host. The model keeps every such atomic as a possible owner of the read,
+  up to the first one that must run, and lets the write decide between them,
+  or, when the write cannot (a failed CAS, the same new value), the first
+  completion toward the requester that only one of them explains. A write
+  that none of them would send, an old value other than the read data, or a
+  success of the atomic whose refusal was taken still fails.
 * A native atomic may execute after its timeout, so the model accepts one
   that is sent after it timed out while parked or queued, and follows its far
   effect as for any other.

@@ -20,6 +20,10 @@ class Mode(enum.Enum):
     EMULATED = "emulated"
 
 
+WRITE_FIELDS = ("fmt", "typ", "tc", "attr", "th", "td", "ep", "length", "req_id", "tag", "first_be", "last_be",
+                "addr")
+
+
 def line_of(address: int) -> int:
     return address & ~(LINE_BYTES - 1)
 
@@ -114,6 +118,10 @@ class FarMemory:
         return wrong
 
 
+def same_write(write: Tlp | None, tlp: Tlp) -> bool:
+    return write is not None and _differs(write, tlp, WRITE_FIELDS) is None and bytes(write.data) == bytes(tlp.data)
+
+
 def matches(value: bytes, mask: bytes, seen: bytes) -> bool:
     return all(not known or a == b for a, known, b in zip(value, mask, seen))
 
@@ -136,6 +144,7 @@ class AtomicRequest:
     tag_held: bool = False
     issued_cycle: int | None = None
     candidates: list = dataclasses.field(default_factory=list)
+    rivals: list = dataclasses.field(default_factory=list)
     expected_old: bytes | None = None
     old: bytes | None = None
     poisoned: bool = False
@@ -166,6 +175,11 @@ class AtomicRequest:
     @property
     def issued(self) -> bool:
         return self.issued_cycle is not None
+
+    @property
+    def skippable(self) -> bool:
+        """It may end without being sent, so a later atomic of its line may go first."""
+        return self.peer_down_ok or self.orphan or self.optional or self.terminal is not None
 
     @property
     def settled(self) -> bool:
@@ -291,21 +305,25 @@ class AtomicModel:
                    length=dwords, req_id=self.model.cfg[side].bdf, first_be=0xF, last_be=0xF if dwords > 1 else 0,
                    addr=request.out_addr)
 
-    def _check_issue(self, request: AtomicRequest, side: int, tlp: Tlp, what: str):
+    def _issue_problems(self, request: AtomicRequest, side: int, tlp: Tlp) -> list[str]:
         model = self.model
-        name = f"TX {self._name(side)}: {what} of {request}"
+        problems = []
         if tlp.tag in model.tags_out[side] or tlp.tag in self.held_tags(side):
-            self.fail(f"{name}: tag {tlp.tag} reused while outstanding")
+            problems.append(f"tag {tlp.tag} reused while outstanding")
         if tlp.tag >= 256 and not model.cfg[side].ext_tag:
-            self.fail(f"{name}: 10-bit tag {tlp.tag} while 10-bit tags are disabled")
+            problems.append(f"10-bit tag {tlp.tag} while 10-bit tags are disabled")
         if model.posted_sent[side] < request.stamp:
-            self.fail(f"{name}: passed a posted write (sent {model.posted_sent[side]}, stamp {request.stamp})")
+            problems.append(f"passed a posted write (sent {model.posted_sent[side]}, stamp {request.stamp})")
         for earlier in self.blockers(request.side, request.serial, request.out_addr, request.out_addr + request.size):
-            self.fail(f"{name}: sent while the earlier {earlier} on its line is not finished")
+            problems.append(f"sent while the earlier {earlier} on its line is not finished")
         active = [other for other in self.requests[request.side] if other.issued and not other.finished]
         if len(active) >= model.params.n_lock:
-            self.fail(f"{name}: {len(active)} atomics already hold lock entries, the table has "
-                      f"{model.params.n_lock}")
+            problems.append(f"{len(active)} atomics already hold lock entries, the table has {model.params.n_lock}")
+        return problems
+
+    def _check_issue(self, request: AtomicRequest, side: int, tlp: Tlp, what: str):
+        for problem in self._issue_problems(request, side, tlp):
+            self.fail(f"TX {self._name(side)}: {what} of {request}: {problem}")
 
     def _issue(self, request: AtomicRequest, mode: Mode, tag: int):
         request.mode = mode
@@ -348,15 +366,22 @@ class AtomicModel:
         line order (False, for the bridge model to match)."""
         model = self.model
         requester = 1 - side
-        chosen = None
+        owners = []
         for request in self.requests[requester]:
             if (request.issued or request.terminal_cause == "peer down"
                     or Mode.EMULATED not in request.modes | {self.mode_now(request)}):
                 continue
             if _differs(self.read_tlp(request, side), tlp, ("fmt", "typ", "tc", "attr", "ep", "td", "length",
                                                               "req_id", "first_be", "last_be", "addr")) is None:
-                chosen = request
-                break
+                owners.append(request)
+                if not request.skippable:
+                    break
+        # An earlier atomic that may yet be refused or never sent leaves the read open to the later
+        # ones of the same line and size. All stay owners until the write or a completion decides.
+        chosen = owners[0] if owners else None
+        if len(owners) > 1:
+            owners = [request for request in owners if not self._issue_problems(request, side, tlp)] or owners[:1]
+            chosen = owners[0]
         host = None
         for piece in model.np_pending[side]:
             if _differs(piece.tlp, tlp, ("fmt", "typ", "tc", "attr", "ep", "td", "length", "req_id", "first_be",
@@ -371,6 +396,7 @@ class AtomicModel:
         self._check_issue(chosen, side, tlp, "read")
         self._issue(chosen, Mode.EMULATED, tlp.tag)
         chosen.candidates = [self.memory[side].get(chosen.out_addr, chosen.size)]
+        chosen.rivals = [request for request in owners if request is not chosen]
         model.seen[("tx", "emulated read")] += 1
         return True
 
@@ -390,11 +416,20 @@ class AtomicModel:
         model = self.model
         requester = 1 - side
         for request in self.requests[requester]:
-            if request.write is None or request.write_sent or request.write_dropped:
+            if request.write_sent or request.write_dropped or (request.write is None and not request.rivals):
                 continue
-            if _differs(request.write, tlp, ("fmt", "typ", "tc", "attr", "th", "td", "ep", "length", "req_id",
-                                             "tag", "first_be", "last_be", "addr")) is not None:
-                continue
+            if not same_write(request.write, tlp):
+                rival = None
+                if not request.poisoned:
+                    rival = next((other for other in request.rivals
+                                  if same_write(self._write_of(other, request.old, side), tlp)), None)
+                if rival is not None:
+                    self._hand_over(request, rival)
+                    request = rival
+                elif request.write is None or _differs(request.write, tlp, WRITE_FIELDS) is not None:
+                    continue
+            request.rivals = [other for other in request.rivals
+                              if same_write(self._write_of(other, request.old, side), tlp)]
             if bytes(tlp.data) != bytes(request.write.data):
                 self.fail(f"TX {self._name(side)}: write of {request} carries {bytes(tlp.data).hex()}, expected "
                           f"{bytes(request.write.data).hex()}")
@@ -475,12 +510,48 @@ class AtomicModel:
             values = ", ".join(value.hex() for value, _ in request.candidates)
             self.fail(f"RX {self._name(side)}: read of {request} returned {data.hex()}, the line held {values}")
         if not cpl.ep:
-            new, written = operate(request.tlp.kind, data, bytes(request.tlp.data))
-            if written:
-                tlp = request.tlp
-                request.write = mem_write(request.out_addr, new, model.cfg[side].bdf, 0, tc=tlp.tc, attr=tlp.attr)
+            request.write = self._write_of(request, data, side)
         request.finished = True
         return True
+
+    def _write_of(self, request: AtomicRequest, old: bytes | None, side: int) -> Tlp | None:
+        """The write that an emulated atomic sends after reading `old`, None when it sends none."""
+        if old is None:
+            return None
+        new, written = operate(request.tlp.kind, old, bytes(request.tlp.data))
+        if not written:
+            return None
+        tlp = request.tlp
+        return mem_write(request.out_addr, new, self.model.cfg[side].bdf, 0, tc=tlp.tc, attr=tlp.attr)
+
+    def _hand_over(self, owner: AtomicRequest, rival: AtomicRequest):
+        """The read that the model gave to `owner` was the read of the later `rival`, and `owner` was
+        refused or never sent."""
+        side = 1 - owner.side
+        self.model.note(f"read of {owner} handed over to {rival}")
+        for name in ("mode", "tag", "tag_held", "issued_cycle", "candidates", "old", "poisoned", "write_sent",
+                     "write_dropped", "finished", "version", "cpl_stamp", "either"):
+            setattr(rival, name, getattr(owner, name))
+        read_ended = owner.terminal_cause in ("completion status", "bad completion", "link down")
+        if read_ended:
+            rival.terminal, rival.terminal_cause, rival.deadline = owner.terminal, owner.terminal_cause, owner.deadline
+        rival.write = None if owner.poisoned else self._write_of(rival, owner.old, side)
+        rival.rivals = [other for other in owner.rivals if other is not rival]
+        owner.rivals = []
+        for name, blank in (("mode", None), ("tag", None), ("tag_held", False), ("issued_cycle", None),
+                            ("candidates", []), ("old", None), ("poisoned", False), ("write", None),
+                            ("write_sent", False), ("write_dropped", False), ("version", None), ("cpl_stamp", None),
+                            ("either", False)):
+            setattr(owner, name, blank)
+        owner.finished = True
+        if owner.terminal is None or read_ended:
+            owner.terminal, owner.terminal_cause, owner.deadline = CPL_CA, "peer down", None
+
+    def _owner_of(self, rival: AtomicRequest) -> AtomicRequest | None:
+        for request in self.requests[rival.side]:
+            if rival in request.rivals:
+                return request
+        return None
 
     def _undo(self, request: AtomicRequest, side: int):
         """A native atomic that the far host refused did not execute there."""
@@ -552,6 +623,7 @@ class AtomicModel:
             self.fail(f"{name}: the atomic was orphaned by a link drop, none expected")
             request.done = True
             return True
+        self._settle_owner(request, cpl)
         if cpl.cpl_id != model.cfg[side].bdf:
             self.fail(f"{name}: completer ID {cpl.cpl_id:04x}, bridge is {model.cfg[side].bdf:04x}")
         if cpl.tc != request.tlp.tc or cpl.attr & 3 != request.tlp.attr & 3:
@@ -601,6 +673,28 @@ class AtomicModel:
         self._observe(request, "poisoned" if request.poisoned else "success")
         model.seen[("tx", "atomic cpl")] += 1
         return True
+
+    def _settle_owner(self, request: AtomicRequest, cpl: Tlp):
+        """A completion toward the requester decides between the owners of a shared read."""
+        if request.rivals and not request.done:
+            timeout = self.model.regs[request.side].timeout_us * CYCLES_PER_US
+            refused = (cpl.status == CPL_CA and request.peer_down_ok and request.terminal is None
+                       and self.now - request.accept_cycle < timeout - 16)
+            if refused:
+                self._hand_over(request, request.rivals[0])
+            else:
+                request.rivals = []
+            return
+        owner = self._owner_of(request)
+        if owner is None or request.issued:
+            return
+        if cpl.status == CPL_CA and request.peer_down_ok:
+            owner.rivals.remove(request)
+            return
+        # a refused owner may already have had its Completer Abort
+        if owner.done and not (owner.terminal == CPL_CA and owner.peer_down_ok):
+            return
+        self._hand_over(owner, request)
 
     def time_out(self, request: AtomicRequest):
         model = self.model

@@ -720,3 +720,103 @@ def test_atomic_just_before_far_link_return_may_run():
     model.rx(1, completion(issued, HOST_B, data=old_at(0x40), byte_count=8), cycle=120)
     model.tx(0, atomic_cpl(request, old_at(0x40)), cycle=130)
     assert model.finish(140) == []
+
+
+# Same-line atomics around a far side's down state
+def swap(offset, operand, tag, size=8):
+    return atomic(Kind.SWAP, FABRIC_WINDOW + offset, value(operand, size), HOST_A, tag)
+
+
+def bounced_pair(kind=Kind.SWAP, first_payload=value(0x1111), later_payload=value(0x2222)):
+    """Link B drops for four cycles. X comes just after it returns, Y of the same line and size
+    150 cycles later, both while side B may still be in its down state."""
+    model = make_model()
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=14)
+    first = atomic(kind, FABRIC_WINDOW + 0x40, first_payload, HOST_A, 1)
+    later = atomic(kind, FABRIC_WINDOW + 0x40, later_payload, HOST_A, 2)
+    size = 8
+    model.rx(0, first, BAR_WINDOWS, cycle=16)
+    model.rx(0, later, BAR_WINDOWS, cycle=166)
+    read = far_read(0x40, 7, size)
+    model.tx(1, read, cycle=180)
+    model.rx(1, completion(read, HOST_B, data=old_at(0x40, size)), cycle=190)
+    return model, first, later
+
+
+def test_refused_atomic_leaves_the_read_to_a_later_one():
+    model, first, later = bounced_pair()
+    model.tx(1, mem_write(TARGET + 0x40, value(0x2222), BRIDGE_B), cycle=200)
+    model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=210)
+    model.tx(0, atomic_cpl(later, old_at(0x40)), cycle=211)
+    assert model.finish(220) == []
+    assert model.atomics.memory_errors(1, TARGET + 0x40, value(0x2222)) == []
+
+
+def test_refusal_seen_before_the_read_data():
+    model = make_model()
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=14)
+    first, later = swap(0x40, 0x1111, 1), swap(0x40, 0x2222, 2)
+    model.rx(0, first, BAR_WINDOWS, cycle=16)
+    model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=100)
+    model.rx(0, later, BAR_WINDOWS, cycle=166)
+    read = far_read(0x40, 7)
+    model.tx(1, read, cycle=180)
+    model.rx(1, completion(read, HOST_B, data=old_at(0x40)), cycle=190)
+    model.tx(1, mem_write(TARGET + 0x40, value(0x2222), BRIDGE_B), cycle=200)
+    model.tx(0, atomic_cpl(later, old_at(0x40)), cycle=210)
+    assert model.finish(220) == []
+
+
+def test_refused_atomic_with_a_failed_cas_beside_it():
+    model, first, later = bounced_pair(Kind.CAS, value(0x1111) + value(0x3333), value(0x2222) + value(0x4444))
+    model.tx(0, atomic_cpl(later, old_at(0x40)), cycle=200)
+    model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=201)
+    assert model.finish(220) == []
+
+
+def test_write_of_neither_atomic_is_caught():
+    model, first, later = bounced_pair()
+    model.tx(1, mem_write(TARGET + 0x40, value(0x3333), BRIDGE_B), cycle=200)
+    assert any("carries" in text for text in model.errors)
+
+
+def test_write_of_the_refused_atomic_is_caught():
+    model, first, later = bounced_pair()
+    model.tx(1, mem_write(TARGET + 0x40, value(0x1111), BRIDGE_B), cycle=200)
+    model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=210)
+    model.tx(0, atomic_cpl(later, old_at(0x40)), cycle=211)
+    assert any("no cause" in text for text in model.errors)
+    assert any("before the old value" in text for text in model.errors)
+
+
+def test_wrong_old_value_of_the_later_atomic_is_caught():
+    model, first, later = bounced_pair()
+    model.tx(1, mem_write(TARGET + 0x40, value(0x2222), BRIDGE_B), cycle=200)
+    model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=210)
+    model.tx(0, atomic_cpl(later, old_at(0x48)), cycle=211)
+    assert any("old value" in text for text in model.errors)
+
+
+def test_later_atomic_answered_before_its_write_is_caught():
+    model, first, later = bounced_pair()
+    model.tx(0, atomic_cpl(later, old_at(0x40)), cycle=195)
+    assert any("before the write left" in text for text in model.errors)
+
+
+def test_failed_cas_leaves_the_write_to_a_later_swap():
+    model = make_model()
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=14)
+    first = atomic(Kind.CAS, FABRIC_WINDOW + 0x40, value(0x1111) + value(0x3333), HOST_A, 1)
+    later = swap(0x40, 0x2222, 2)
+    model.rx(0, first, BAR_WINDOWS, cycle=16)
+    model.rx(0, later, BAR_WINDOWS, cycle=166)
+    read = far_read(0x40, 7)
+    model.tx(1, read, cycle=180)
+    model.rx(1, completion(read, HOST_B, data=old_at(0x40)), cycle=190)
+    model.tx(1, mem_write(TARGET + 0x40, value(0x2222), BRIDGE_B), cycle=200)
+    model.tx(0, atomic_cpl(later, old_at(0x40)), cycle=210)
+    model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=211)
+    assert model.finish(220) == []
