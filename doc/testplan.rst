@@ -351,6 +351,9 @@ Top-level tests
    * - Link drop of either side with the side queue full and requests queued behind it
      - ``test_atomic_link_down_side_queue_full``
      -
+   * - Emulated atomics toward host B across a drop of link B for 3 to 6 cycles, the read data let go just before it or the write held at egress B, then more atomics of the line; an atomic refused in the down state beside a later one of the same line and size that runs
+     - ``test_atomics_link_bounce``
+     -
    * - Reset in mid-traffic with atomics, AtomicOp in the first cycle after reset
      - ``test_atomic_reset_mid_traffic``
      -
