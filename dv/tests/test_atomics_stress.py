@@ -189,6 +189,8 @@ class AtomicContainmentFullTables(AtomicBase):
                   for index in range(32)]
         behind = [self.read(DIRECT, 0xC000 + 0x40 * index, 64) for index in range(queued)]
         await self.cycles(400)
+        leaked = len(far_host.atomics) - entries + len(far_host.reads) - (n_tag - entries)
+        assert leaked == 0, f"{leaked} parked or queued requests left while every lock entry and tag was held"
 
         self.env.ctl["b"].set_link(0)
         down = self.cycle
@@ -198,7 +200,8 @@ class AtomicContainmentFullTables(AtomicBase):
         late = [tag for tag in tags if not catcher.done(tag)]
         assert ok and not late, f"{len(late)} requests never ended after the link drop"
         ends = sorted(catcher.got[tag][-1][1] - down for tag in tags)
-        self.log.info("first abort %d, last abort %d cycles after the link drop", ends[0], ends[-1])
+        self.log.info("CONTAINMENT %d tags, %d lock entries, %d parked, %d queued: first abort %d, last abort %d "
+                      "cycles after the link drop", n_tag, entries, len(parked), queued, ends[0], ends[-1])
         assert ends[-1] <= CONTAINMENT, \
             f"last abort {ends[-1]} cycles after the link drop, {sum(end <= CONTAINMENT for end in ends)} " \
             f"of {len(ends)} within {CONTAINMENT}"
@@ -215,6 +218,76 @@ class AtomicContainmentFullTables(AtomicBase):
         again = self.issue(DIRECT, 0, Kind.FETCHADD, amount(5))
         await self.wait([again])
         self.check_old(again, self.expect("a", DIRECT, 0, Kind.FETCHADD, amount(5)))
+        await self.quiet(credits=False, timeout=60000)
+        self.check_far_memory()
+        self.finish()
+
+
+@case("test_atomic_containment_pending_writes", timeout_us=60000)
+class AtomicContainmentPendingWrites(AtomicBase):
+    """Every lock entry holds an emulated FetchAdd whose read data has arrived and whose write waits
+    at egress B, every other tag a held read, and 32 more atomics and 16 reads wait behind them,
+    when link B drops. Every request of host A ends within 400 cycles, the FetchAdds with their old
+    value or Completer Abort, and none of their writes reaches host B."""
+
+    async def scenario(self):
+        n_tag = self.env.params.n_tag
+        entries = min(await self.lock_entries(), n_tag)
+        queued = 16
+        total = n_tag + 32 + queued
+        await self.setup(hold=True, tags=list(range(32, 32 + total + 8)))
+        far_host = self.far_hosts["a"]
+        ctl_b = self.env.ctl["b"]
+        atomics = [self.issue(FABRIC, LINE * index, Kind.FETCHADD, amount(1)) for index in range(entries)]
+        reads = [self.read(DIRECT, 0x8000 + 0x40 * (index % 256) + 0x4000 * (index // 256), 64)
+                 for index in range(n_tag - entries)]
+        ok = await self.env.engine.wait_until(lambda: len(far_host.reads) >= n_tag, 60000)
+        assert ok, f"{len(far_host.reads)} reads reached host B, {n_tag} expected"
+        parked = [self.issue(FABRIC, LINE * (index % entries) + 16, Kind.FETCHADD, amount(3)) for index in range(32)]
+        behind = [self.read(DIRECT, 0xC000 + 0x40 * index, 64) for index in range(queued)]
+        await self.cycles(400)
+
+        # the FetchAdds' read data comes in while egress B takes nothing
+        ctl_b.tx_backpressure = Policy(self.rng, 1.0, 1)
+        await far_host.release(predicate=lambda pending: pending.tlp.len_dw == 2)
+        await self.cycles(300)
+        assert not far_host.writes, f"{len(far_host.writes)} writes reached host B under full backpressure"
+
+        ctl_b.set_link(0)
+        down = self.cycle
+        tags = atomics + reads + parked + behind
+        catcher = self.catchers["a"]
+        ok = await self.env.engine.wait_until(lambda: catcher.all_done(tags), 20 * CONTAINMENT)
+        late = [tag for tag in tags if not catcher.done(tag)]
+        assert ok and not late, f"{len(late)} requests never ended after the link drop"
+        ends = sorted(catcher.got[tag][-1][1] - down for tag in tags)
+        answered = sum(catcher.status(tag) != CPL_CA for tag in atomics)
+        last = {name: max(catcher.got[tag][-1][1] - down for tag in group)
+                for name, group in (("FetchAdds", atomics), ("reads", reads), ("parked", parked), ("queued", behind))}
+        self.log.info("CONTAINMENT %d tags, %d FetchAdds with data, %d answered with their old value: first end %d, "
+                      "last end %d cycles after the link drop, last by group %s", n_tag, entries, answered, ends[0],
+                      ends[-1], last)
+        assert ends[-1] <= CONTAINMENT, \
+            f"last end {ends[-1]} cycles after the link drop, {sum(end <= CONTAINMENT for end in ends)} " \
+            f"of {len(ends)} within {CONTAINMENT}"
+        # the writes were never taken, so host B keeps its values
+        shadow = self.shadow_of("a", FABRIC)
+        for index, tag in enumerate(atomics):
+            if catcher.status(tag) != CPL_CA:
+                self.check_old(tag, bytes(shadow[LINE * index:LINE * index + 8]), what="FetchAdd after the drop")
+        others = {catcher.status(tag) for tag in reads + parked + behind}
+        assert others == {CPL_CA}, f"statuses of the other requests after the link drop: {others}"
+        assert not far_host.writes, "a FetchAdd's write reached host B after the link drop"
+
+        far_host.reads.clear()
+        ctl_b.tx_backpressure = Policy(self.rng, 0.0, 1)
+        await self.env.quiesce(timeout=50000, credits=False)
+        ctl_b.set_link(1)
+        far_host.hold = False
+        await self.cycles(300)
+        again = self.issue(FABRIC, 0, Kind.FETCHADD, amount(5))
+        await self.wait([again])
+        self.check_old(again, self.expect("a", FABRIC, 0, Kind.FETCHADD, amount(5)))
         await self.quiet(credits=False, timeout=60000)
         self.check_far_memory()
         self.finish()
