@@ -375,6 +375,9 @@ Top-level tests
    * - Containment with every lock entry held by an emulated FetchAdd whose data has arrived and whose write waits at egress B, every other tag in use and requests waiting behind, 400 cycles, and no write of theirs reaching host B
      - ``test_atomic_containment_pending_writes``
      -
+   * - The same with a backlog of host B's posted writes held at egress A until the drop, which the Completer Aborts must pass
+     - ``test_atomic_containment_pending_writes_backlog``
+     -
    * - Everything from both hosts at once for about a minute (40 rounds of 250 operations): writes, reads, atomics of both modes, BAR4, registers and doorbells, a tenth bad input, backpressure on every port and a link drop of either side in every third round
      - ``test_random_long``
      - ``plan.rx.kind_x_dest``, ``plan.atomic.kind_size_x_mode``, ``top.link.event``
@@ -488,6 +491,10 @@ works the end it runs at.
      - window count from ``CAPS`` (2 or 8); at 2 the slot past the last window reads as reserved
    * - ``test_atomic_containment_full_tables``
      - ``N_TAG`` from the build and the lock entries from ``CAPS``: 8 or 64 held atomics, the other tags held reads, 32 parked atomics
+   * - ``test_atomic_containment_pending_writes``
+     - the same tables with 8 or 64 emulated FetchAdds whose writes wait at egress B
+   * - ``test_atomic_containment_pending_writes_backlog``
+     - the same, with a posted backlog at egress A
 
 The lock table and the synchronization memory add their tests at 8 and 64
 lock entries and at 16 and 256 KiB to the same list.

@@ -230,14 +230,18 @@ class AtomicContainmentPendingWrites(AtomicBase):
     when link B drops. Every request of host A ends within 400 cycles, the FetchAdds with their old
     value or Completer Abort, and none of their writes reaches host B."""
 
+    backlog = False
+
     async def scenario(self):
         n_tag = self.env.params.n_tag
         entries = min(await self.lock_entries(), n_tag)
         queued = 16
         total = n_tag + 32 + queued
         await self.setup(hold=True, tags=list(range(32, 32 + total + 8)))
+        if self.backlog:
+            await self.setup("b")
         far_host = self.far_hosts["a"]
-        ctl_b = self.env.ctl["b"]
+        ctl_a, ctl_b = self.env.ctl["a"], self.env.ctl["b"]
         atomics = [self.issue(FABRIC, LINE * index, Kind.FETCHADD, amount(1)) for index in range(entries)]
         reads = [self.read(DIRECT, 0x8000 + 0x40 * (index % 256) + 0x4000 * (index // 256), 64)
                  for index in range(n_tag - entries)]
@@ -250,11 +254,25 @@ class AtomicContainmentPendingWrites(AtomicBase):
         # the FetchAdds' read data comes in while egress B takes nothing
         ctl_b.tx_backpressure = Policy(self.rng, 1.0, 1)
         await far_host.release(predicate=lambda pending: pending.tlp.len_dw == 2)
+        backlog = []
+        if self.backlog:
+            ctl_a.tx_backpressure = Policy(self.rng, 1.0, 1)
+            for index in range(48):
+                where = 0x8000 + 0x200 * index
+                data = random_bytes(self.rng, 512)
+                item = self.send("b", self.window_write_tlp("b", OFFSET_OF[DIRECT] + where, data), bar=2)
+                backlog.append((item, where, data))
         await self.cycles(300)
         assert not far_host.writes, f"{len(far_host.writes)} writes reached host B under full backpressure"
 
+        ctl_a.tx_backpressure = Policy(self.rng, 0.0, 1)
         ctl_b.set_link(0)
         down = self.cycle
+        # writes still waiting for posted credit at controller B are dropped with its link
+        shadow_b = self.shadow_of("b", DIRECT)
+        for item, where, data in backlog:
+            if item.end_cycle is not None and not (item.dropped or item.truncated):
+                shadow_b[where:where + 512] = data
         tags = atomics + reads + parked + behind
         catcher = self.catchers["a"]
         ok = await self.env.engine.wait_until(lambda: catcher.all_done(tags), 20 * CONTAINMENT)
@@ -290,4 +308,14 @@ class AtomicContainmentPendingWrites(AtomicBase):
         self.check_old(again, self.expect("a", FABRIC, 0, Kind.FETCHADD, amount(5)))
         await self.quiet(credits=False, timeout=60000)
         self.check_far_memory()
+        if self.backlog:
+            self.check_far_memory("b")
         self.finish()
+
+
+@case("test_atomic_containment_pending_writes_backlog", timeout_us=60000)
+class AtomicContainmentPendingWritesBacklog(AtomicContainmentPendingWrites):
+    """The same drop with a backlog of 48 posted writes of host B at egress A, held there by TX
+    backpressure until the drop, so that the Completer Aborts must pass them."""
+
+    backlog = True
