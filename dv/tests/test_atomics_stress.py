@@ -225,9 +225,9 @@ class AtomicContainmentFullTables(AtomicBase):
 
 @case("test_atomic_containment_pending_writes", timeout_us=60000)
 class AtomicContainmentPendingWrites(AtomicBase):
-    """Every lock entry holds an emulated FetchAdd whose read data has arrived and whose write waits
-    at egress B, every other tag a held read, and 32 more atomics and 16 reads wait behind them,
-    when link B drops. Every request of host A ends within 400 cycles, the FetchAdds with their old
+    """Every lock entry takes an emulated FetchAdd and every other tag a held read, with 32 more
+    atomics and 16 reads behind them. The FetchAdds' read data then arrives while egress B takes
+    nothing, so their writes wait there, and link B drops. Every request of host A ends within 400 cycles, the FetchAdds with their old
     value or Completer Abort, and none of their writes reaches host B."""
 
     backlog = False
@@ -269,10 +269,9 @@ class AtomicContainmentPendingWrites(AtomicBase):
         ctl_b.set_link(0)
         down = self.cycle
         # writes still waiting for posted credit at controller B are dropped with its link
-        shadow_b = self.shadow_of("b", DIRECT)
         for item, where, data in backlog:
             if item.end_cycle is not None and not (item.dropped or item.truncated):
-                shadow_b[where:where + 512] = data
+                self.shadow_of("b", DIRECT)[where:where + 512] = data
         tags = atomics + reads + parked + behind
         catcher = self.catchers["a"]
         ok = await self.env.engine.wait_until(lambda: catcher.all_done(tags), 20 * CONTAINMENT)
