@@ -20,6 +20,7 @@ class Mode(enum.Enum):
     EMULATED = "emulated"
 
 
+READ_ENDS = ("completion status", "bad completion", "link down")
 WRITE_FIELDS = ("fmt", "typ", "tc", "attr", "th", "td", "ep", "length", "req_id", "tag", "first_be", "last_be",
                 "addr")
 
@@ -366,16 +367,14 @@ class AtomicModel:
         line order (False, for the bridge model to match)."""
         model = self.model
         requester = 1 - side
-        owners = []
-        for request in self.requests[requester]:
-            if (request.issued or request.terminal_cause == "peer down"
-                    or Mode.EMULATED not in request.modes | {self.mode_now(request)}):
-                continue
-            if _differs(self.read_tlp(request, side), tlp, ("fmt", "typ", "tc", "attr", "ep", "td", "length",
-                                                              "req_id", "first_be", "last_be", "addr")) is None:
-                owners.append(request)
-                if not request.skippable:
-                    break
+        owners = self._read_owners(side, tlp)
+        if owners and all(self._issue_problems(request, side, tlp) for request in owners):
+            # A read that an unsettled earlier owner of the line would block shows that the model gave
+            # that owner's read to it wrongly
+            blocker = next((request for request in self.requests[requester]
+                            if owners[0] in request.rivals and not request.settled), None)
+            if blocker is not None and self._hand_over(blocker, owners[0]):
+                owners = self._read_owners(side, tlp)
         # An earlier atomic that may yet be refused or never sent leaves the read open to the later
         # ones of the same line and size. All stay owners until the write or a completion decides.
         chosen = owners[0] if owners else None
@@ -400,6 +399,20 @@ class AtomicModel:
         model.seen[("tx", "emulated read")] += 1
         return True
 
+    def _read_owners(self, side: int, tlp: Tlp) -> list[AtomicRequest]:
+        """Emulated atomics of the other host that may own this read, up to the first that must run."""
+        owners = []
+        for request in self.requests[1 - side]:
+            if (request.issued or request.terminal_cause == "peer down"
+                    or Mode.EMULATED not in request.modes | {self.mode_now(request)}):
+                continue
+            if _differs(self.read_tlp(request, side), tlp, ("fmt", "typ", "tc", "attr", "ep", "td", "length",
+                                                              "req_id", "first_be", "last_be", "addr")) is None:
+                owners.append(request)
+                if not request.skippable:
+                    break
+        return owners
+
     def _check_host_read(self, side: int, piece, tlp: Tlp):
         requester = 1 - side
         if tlp.tag in self.held_tags(side):
@@ -415,19 +428,25 @@ class AtomicModel:
         """A posted write sent on `side`: the write of an emulated atomic (True) or a host write (False)."""
         model = self.model
         requester = 1 - side
-        for request in self.requests[requester]:
-            if request.write_sent or request.write_dropped or (request.write is None and not request.rivals):
-                continue
-            if not same_write(request.write, tlp):
-                rival = None
-                if not request.poisoned:
-                    rival = next((other for other in request.rivals
-                                  if same_write(self._write_of(other, request.old, side), tlp)), None)
-                if rival is not None:
-                    self._hand_over(request, rival)
-                    request = rival
-                elif request.write is None or _differs(request.write, tlp, WRITE_FIELDS) is not None:
+        # A write that an atomic's own read explains comes first, then one that makes a rival the
+        # owner of the read, then one that matches an atomic in all but its data, which is wrong
+        waiting = [request for request in self.requests[requester]
+                   if not (request.write_sent or request.write_dropped)]
+        chosen = next((request for request in waiting if same_write(request.write, tlp)), None)
+        if chosen is None:
+            for request in waiting:
+                if request.poisoned or request.old is None:
                     continue
+                rival = next((other for other in request.rivals
+                              if same_write(self._write_of(other, request.old, side), tlp)), None)
+                if rival is not None and self._hand_over(request, rival):
+                    chosen = rival
+                    break
+        if chosen is None:
+            chosen = next((request for request in waiting
+                           if request.write is not None and _differs(request.write, tlp, WRITE_FIELDS) is None), None)
+        if chosen is not None:
+            request = chosen
             request.rivals = [other for other in request.rivals
                               if same_write(self._write_of(other, request.old, side), tlp)]
             if bytes(tlp.data) != bytes(request.write.data):
@@ -524,15 +543,24 @@ class AtomicModel:
         tlp = request.tlp
         return mem_write(request.out_addr, new, self.model.cfg[side].bdf, 0, tc=tlp.tc, attr=tlp.attr)
 
-    def _hand_over(self, owner: AtomicRequest, rival: AtomicRequest):
+    def _hand_over(self, owner: AtomicRequest, rival: AtomicRequest) -> bool:
         """The read that the model gave to `owner` was the read of the later `rival`, and `owner` was
-        refused or never sent."""
+        refused or never sent. A rival that the model gave a later read passes that read on to its own
+        next rival first."""
         side = 1 - owner.side
+        if rival.issued:
+            if not rival.rivals:
+                return False
+            own = ((rival.terminal, rival.terminal_cause, rival.deadline) if rival.terminal_cause not in READ_ENDS
+                   else (None, "", None))
+            if not self._hand_over(rival, rival.rivals[0]):
+                return False
+            rival.terminal, rival.terminal_cause, rival.deadline = own
         self.model.note(f"read of {owner} handed over to {rival}")
         for name in ("mode", "tag", "tag_held", "issued_cycle", "candidates", "old", "poisoned", "write_sent",
                      "write_dropped", "finished", "version", "cpl_stamp", "either"):
             setattr(rival, name, getattr(owner, name))
-        read_ended = owner.terminal_cause in ("completion status", "bad completion", "link down")
+        read_ended = owner.terminal_cause in READ_ENDS
         if read_ended:
             rival.terminal, rival.terminal_cause, rival.deadline = owner.terminal, owner.terminal_cause, owner.deadline
         rival.write = None if owner.poisoned else self._write_of(rival, owner.old, side)
@@ -546,6 +574,7 @@ class AtomicModel:
         owner.finished = True
         if owner.terminal is None or read_ended:
             owner.terminal, owner.terminal_cause, owner.deadline = CPL_CA, "peer down", None
+        return True
 
     def _owner_of(self, rival: AtomicRequest) -> AtomicRequest | None:
         for request in self.requests[rival.side]:

@@ -820,3 +820,45 @@ def test_failed_cas_leaves_the_write_to_a_later_swap():
     model.tx(0, atomic_cpl(later, old_at(0x40)), cycle=210)
     model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=211)
     assert model.finish(220) == []
+
+
+def test_each_atomic_keeps_its_own_read_when_both_run():
+    """X is a CAS that fails, so its read is followed by the read and write of Y, and X is answered
+    only after Y's write."""
+    model = make_model()
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=14)
+    first = atomic(Kind.CAS, FABRIC_WINDOW + 0x40, value(0x1111) + value(0x3333), HOST_A, 1)
+    later = fetchadd(0x40, 5, 2, window=FABRIC_WINDOW)
+    model.rx(0, first, BAR_WINDOWS, cycle=16)
+    model.rx(0, later, BAR_WINDOWS, cycle=30)
+    for index, cycle in enumerate((50, 100)):
+        read = far_read(0x40, 7 + index)
+        model.tx(1, read, cycle=cycle)
+        model.rx(1, completion(read, HOST_B, data=old_at(0x40)), cycle=cycle + 10)
+    new, _ = operate(Kind.FETCHADD, old_at(0x40), value(5))
+    model.tx(1, mem_write(TARGET + 0x40, new, BRIDGE_B), cycle=120)
+    model.tx(0, atomic_cpl(first, old_at(0x40)), cycle=130)
+    model.tx(0, atomic_cpl(later, old_at(0x40)), cycle=140)
+    assert model.finish(150) == []
+
+
+def test_refusal_shifts_every_later_read():
+    """X is refused, and Y and Z, two failing CAS of the same line, run one after the other. The
+    model first gives the two reads to X and Y."""
+    model = make_model()
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=14)
+    first = swap(0x40, 0x1111, 1)
+    second = atomic(Kind.CAS, FABRIC_WINDOW + 0x40, value(0x2222) + value(0x4444), HOST_A, 2)
+    third = atomic(Kind.CAS, FABRIC_WINDOW + 0x40, value(0x3333) + value(0x5555), HOST_A, 3)
+    for cycle, request in ((16, first), (20, second), (24, third)):
+        model.rx(0, request, BAR_WINDOWS, cycle=cycle)
+    for index, cycle in enumerate((50, 100)):
+        read = far_read(0x40, 7 + index)
+        model.tx(1, read, cycle=cycle)
+        model.rx(1, completion(read, HOST_B, data=old_at(0x40)), cycle=cycle + 10)
+    model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=130)
+    model.tx(0, atomic_cpl(second, old_at(0x40)), cycle=131)
+    model.tx(0, atomic_cpl(third, old_at(0x40)), cycle=132)
+    assert model.finish(150) == []
