@@ -252,9 +252,10 @@ outcome that the specification allows around them.
 * An atomic that may still be refused as peer down, or never sent, and a later
   atomic of the same line, size and attributes send the same read toward the
   far host. The model keeps every such atomic as a possible owner of the read,
-  up to the first one that must run, and lets the write decide between them,
-  or, when the write cannot (a failed CAS, the same new value), the first
-  completion toward the requester that only one of them explains. A write
+  up to the first one that must run, and lets the write decide between them.
+  When the write cannot (a failed CAS, the same new value), the first
+  completion toward the requester that only one of them explains decides, or
+  a later read of the line that the first owner would still block. A write
   that none of them would send, an old value other than the read data, or a
   success of the atomic whose refusal was taken still fails.
 * A native atomic may execute after its timeout, so the model accepts one
