@@ -372,7 +372,7 @@ Top-level tests
    * - Containment with every tag in use, a full lock table and a full side queue, 400 cycles
      - ``test_atomic_containment_full_tables``
      -
-   * - Containment with every lock entry held by an emulated FetchAdd whose data has arrived and whose write waits at egress B, every other tag in use and requests waiting behind, 400 cycles, and no write of theirs reaching host B
+   * - Containment with every lock entry taken by an emulated FetchAdd whose read data then arrives while egress B takes nothing, every other tag in use and requests waiting behind, 400 cycles, and no write of theirs reaching host B
      - ``test_atomic_containment_pending_writes``
      -
    * - The same with a backlog of host B's posted writes held at egress A until the drop, which the Completer Aborts must pass
