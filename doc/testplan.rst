@@ -351,6 +351,9 @@ Top-level tests
    * - Link drop of either side with the side queue full and requests queued behind it
      - ``test_atomic_link_down_side_queue_full``
      -
+   * - Emulated atomics toward host B across a drop of link B for 3 to 6 cycles, the read data let go just before it or the write held at egress B, then more atomics of the line; an atomic refused in the down state beside a later one of the same line and size that runs
+     - ``test_atomics_link_bounce``
+     -
    * - Reset in mid-traffic with atomics, AtomicOp in the first cycle after reset
      - ``test_atomic_reset_mid_traffic``
      -
@@ -368,6 +371,12 @@ Top-level tests
      -
    * - Containment with every tag in use, a full lock table and a full side queue, 400 cycles
      - ``test_atomic_containment_full_tables``
+     -
+   * - Containment with every lock entry taken by an emulated FetchAdd whose read data then arrives while egress B takes nothing, every other tag in use and requests waiting behind, 400 cycles, and no write of theirs reaching host B
+     - ``test_atomic_containment_pending_writes``
+     -
+   * - The same with a backlog of host B's posted writes held at egress A until the drop, which the Completer Aborts must pass
+     - ``test_atomic_containment_pending_writes_backlog``
      -
    * - Everything from both hosts at once for about a minute (40 rounds of 250 operations): writes, reads, atomics of both modes, BAR4, registers and doorbells, a tenth bad input, backpressure on every port and a link drop of either side in every third round
      - ``test_random_long``
@@ -480,6 +489,12 @@ works the end it runs at.
      - segment size from ``N_LUT``, stores through entry 3 and the last entry (15 or 255)
    * - ``test_all_windows``
      - window count from ``CAPS`` (2 or 8); at 2 the slot past the last window reads as reserved
+   * - ``test_atomic_containment_full_tables``
+     - ``N_TAG`` from the build and the lock entries from ``CAPS``: 8 or 64 held atomics, the other tags held reads, 32 parked atomics
+   * - ``test_atomic_containment_pending_writes``
+     - the same tables with 8 or 64 emulated FetchAdds whose writes wait at egress B
+   * - ``test_atomic_containment_pending_writes_backlog``
+     - the same, with a posted backlog at egress A
 
 The lock table and the synchronization memory add their tests at 8 and 64
 lock entries and at 16 and 256 KiB to the same list.
