@@ -30,7 +30,9 @@ act on them in the next cycle.
 
 The class comes from Fmt and Type: memory writes and messages are posted, Cpl and CplD are
 completions, and everything else is non-posted. The destination from translation then picks the
-queue.
+queue. Translation does this decode in its last stage and passes the queue, the class, the data
+credits and the row counts on ``xl_oq_steer`` (the translation description, section Steering for
+the ordering queue), so the steering stage starts from flops and only follows the open TLP.
 
 =================  ===========================  ===========================
 Destination        posted                       non-posted
@@ -408,4 +410,6 @@ local_order_stamps        local writes performed late hold back later requests a
 far_down_flush            flush empties the FIFO, credits return, numbering resumes
 atomic_numbers            atomic takes in 60% of cycles between writes, up to three numbers a cycle
 cut_through_latency       header and first row offered two cycles after arrival
+np_offer_timing           a request into an empty queue offered two cycles after its end, 200
+                          requests back to back taken at one per cycle, then under backpressure
 ========================  =======================================================================

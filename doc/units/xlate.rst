@@ -125,6 +125,11 @@ Other bits read as zero. Reads come over ``regs_xl_req`` and return one cycle la
 ``xl_regs_rdata``, zero outside these registers (``WIN_INFLIGHT`` belongs to the tracker).
 Writes on ``regs_xl_req`` are ignored, as all writes arrive through the TLP stream.
 
+The read request comes straight from flops in the register file, and the lookup table alone
+has 128 entries of 54 bits. Every read select is therefore a one-hot AND-OR behind a decode of
+the request address, so each address bit drives a decoder of 128 gates at most instead of the
+thousands of select pins at the leaves of a mux tree.
+
 Destinations
 ------------
 
@@ -135,6 +140,36 @@ TD clear. A crossing non-posted request keeps its header apart from the address,
 tracker remaps it. Rejected requests carry ``rej_status`` (UR or CA), and ``reason`` holds the
 logged error type. A register write that does not end in its header's slot, or ends bad there, is
 dropped, so the register file only ever sees good writes.
+
+Steering for the ordering queue
+-------------------------------
+
+Stage 3 also works out how the ordering queue will file each header, and the result leaves on
+``xl_oq_steer`` beside the slot, from flops of its own. Before, the queue decoded Fmt, Type, the
+length and the destination itself, right behind our output flops, and that decode was the
+longest path from translation into the queue. Stage 3 has time to spare after the destination
+is picked, so the decode moved here and the queue starts its steering from flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``cross_post``, ``local_post``, ``cross_np``, ``local_np``, ``drop``
+     - the queue the TLP goes to, all clear for a completion
+   * - ``class_posted``, ``class_np``
+     - the credit class from Fmt and Type
+   * - ``credits``
+     - data credits of the payload, zero without data
+   * - ``rows``
+     - 64-byte rows of the payload at its address offset
+   * - ``rows_beyond``
+     - bit *k* set when the payload reaches past its first *k* rows, for *k* = 0 to 2
+
+For example, a 16-dword write to a window at offset 0x3C fills bytes 0x3C to 0x7B of its rows, so it
+leaves with ``cross_post``, 4 credits, 2 rows and ``rows_beyond`` = 0b011. The fields are valid with
+``hdr_valid`` only. The translated address keeps the low 12 bits of the request, so the row counts
+are the same before and after translation.
 
 Error events
 ------------
@@ -180,10 +215,12 @@ them for ``N_WIN`` = 2 (with ``N_LUT`` = 16), ``N_WIN`` = 8 (with ``N_LUT`` = 12
    * - ``test_random_mix``
      - 3,000 beats of random requests and state writes with far-side changes
 
-All three builds pass all nine tests. The bound checker ``edy_xlate_chk`` asserts the fixed latency of
-headers, rows and ends, that no crossing TLP leaves with its first or last dword outside the
-translated range of the window or segment it hit, that crossing TLPs only leave while the far side
-was able to take them, and that events leave only with the end of a TLP.
+Every test also compares ``xl_oq_steer`` of each header with a decode written in the test from the
+output header and destination. All three builds pass all nine tests. The bound checker
+``edy_xlate_chk`` asserts the fixed latency of headers, rows and ends, that no crossing TLP leaves
+with its first or last dword outside the translated range of the window or segment it hit, that
+crossing TLPs only leave while the far side was able to take them, and that events leave only with
+the end of a TLP.
 
 ``make -C dv/unit/xlate formal`` proves the range property with SymbiYosys for 2 windows, 16
 lookup segments and a 1 MiB BAR2, with any stream of slots whose good headers have extents of 1

@@ -199,7 +199,25 @@ module edy_oq_np_queue
     np_rdata.age = head_age_q;
   end
 
-  assign np_valid = head_valid_q && head_ok_q;
+  // The offer leaves a flop of its own, loaded with the next head_valid_q
+  // and head_ok_q together, so no gate lies between our flops and the
+  // consumer's ready logic
+  logic offer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q <= 1'b0;
+    end else if (queue_pop) begin
+      offer_q <= stamp_met(np_local_done, queue_rdata.stamp);
+    end else if (head_direct) begin
+      offer_q <= np_met;
+    end else begin
+      offer_q <= head_valid_q && !head_take &&
+          (head_ok_q || stamp_met(np_local_done, head_stamp_q));
+    end
+  end
+
+  assign np_valid = offer_q;
 
   // Credits of the request leaving
   assign np_ret_hdr = head_take;

@@ -3,7 +3,7 @@ package edy_oq_pkg;
 
   import edy_pkg::*;
 
-  localparam int unsigned ROWS_W = 7;
+  localparam int unsigned ROWS_W = edy_xlate_pkg::STEER_ROWS_W;
   localparam int unsigned ROW_COUNT_W = $clog2(POST_ROWS + 1);
 
   // Header-stage fields of a slot that the queues keep

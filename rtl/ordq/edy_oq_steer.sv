@@ -5,10 +5,12 @@
 module edy_oq_steer
   import edy_pkg::*;
   import edy_oq_pkg::*;
+  import edy_xlate_pkg::xl_steer_t;
 (
     input  logic                         clk,
     input  logic                         rst_n,
     input  xl_slot_t   [N_SLOT-1:0]      xl_oq_slot,
+    input  xl_steer_t  [N_SLOT-1:0]      xl_oq_steer,
     output slot_step_t [N_SLOT-1:0]      steer_step,
     output lane_push_t                   steer_lane_push,
     output logic       [       1:0]      steer_cross_end,
@@ -20,94 +22,20 @@ module edy_oq_steer
     output logic       [N_SLOT-1:0]      steer_drop_posted_hdr,
     output logic       [N_SLOT-1:0][9:0] steer_drop_posted_data,
     output logic       [N_SLOT-1:0]      steer_drop_np_hdr,
-    output logic       [N_SLOT-1:0][9:0] steer_drop_np_data
+    output logic       [N_SLOT-1:0][9:0] steer_drop_np_data,
+    output logic       [N_SLOT-1:0]      steer_inflight_inc,
+    output logic       [N_SLOT-1:0][2:0] steer_inflight_win
 );
 
-  typedef enum logic [2:0] {
-    TARGET_NONE,
-    TARGET_CROSS_POST,
-    TARGET_LOCAL_POST,
-    TARGET_CROSS_NP,
-    TARGET_LOCAL_NP,
-    TARGET_DROP
-  } target_e;
-
-  // Progress of the TLP in a slot
+  // Progress of the TLP in a slot. Its queue and counts come decoded from
+  // translation, and only the counts change while it stays open.
   typedef struct packed {
-    target_e           target;
-    logic              class_posted;
-    logic              class_np;
-    logic [8:0]        credits;
-    logic [ROWS_W-1:0] rows_left;
+    xl_steer_t         steer;
     logic [1:0]        rows_seen;
     logic [ROWS_W-1:0] rows_pushed;
     logic              held;
     logic [255:0]      operand;
   } tlp_ctx_t;
-
-  function automatic logic fmt_has_data(input logic [2:1] fmt);
-    return fmt[1] && !fmt[2];
-  endfunction
-
-  // Memory writes and messages are posted
-  function automatic logic type_is_posted(input logic [2:1] fmt, input logic [4:0] typ);
-    return (typ == TYPE_MEM && fmt_has_data(fmt)) || (typ[4:3] == 2'b10);
-  endfunction
-
-  function automatic logic type_is_cpl(input logic [4:0] typ);
-    return (typ == TYPE_CPL) || (typ == TYPE_CPL_LOCK);
-  endfunction
-
-  // Rows of an address-aligned payload
-  function automatic logic [ROWS_W-1:0] rows_expected(input logic [5:0] start,
-                                                      input logic [9:0] length);
-    return ROWS_W'((13'(start) + {length_dw(length), 2'b00} + 13'd63) >> 6);
-  endfunction
-
-  // Payload reaches past its first count rows
-  function automatic logic rows_beyond(input logic [5:0] start, input logic [9:0] length,
-                                       input int unsigned count);
-    return (13'(start) + {length_dw(length), 2'b00}) > 13'(64 * count);
-  endfunction
-
-  function automatic tlp_ctx_t ctx_start(input logic [2:1] fmt, input logic [4:0] typ,
-                                         input logic [9:0] length, input logic [5:0] start,
-                                         input dest_e dest);
-    tlp_ctx_t fresh;
-    logic     posted;
-    logic     cpl;
-    logic     data;
-    posted = type_is_posted(fmt, typ);
-    cpl = type_is_cpl(typ);
-    data = fmt_has_data(fmt);
-    fresh = '0;
-    fresh.class_posted = posted;
-    fresh.class_np = !posted && !cpl;
-    fresh.credits = data ? data_credits(length_dw(length)) : '0;
-    fresh.rows_left = rows_expected(start, length);
-    if (cpl) begin
-      fresh.target = TARGET_NONE;
-    end else if (posted) begin
-      if (!data) begin
-        fresh.target = TARGET_DROP;
-      end else if (dest == DEST_CROSS) begin
-        fresh.target = TARGET_CROSS_POST;
-      end else if (dest == DEST_REG || dest == DEST_SYNC) begin
-        fresh.target = TARGET_LOCAL_POST;
-      end else begin
-        fresh.target = TARGET_DROP;
-      end
-    end else begin
-      if (dest == DEST_CROSS) begin
-        fresh.target = TARGET_CROSS_NP;
-      end else if (dest == DEST_REG || dest == DEST_SYNC || dest == DEST_REJECT) begin
-        fresh.target = TARGET_LOCAL_NP;
-      end else begin
-        fresh.target = TARGET_DROP;
-      end
-    end
-    return fresh;
-  endfunction
 
   // Operand bytes of the first two payload rows, in TLP byte order
   function automatic logic [255:0] operand_bytes(input row_t first_row, input row_t second_row,
@@ -162,13 +90,8 @@ module edy_oq_steer
     for (int s = 0; s < N_SLOT; s++) begin
       if (xl_oq_slot[s].hdr_valid) begin
         active[s] = 1'b1;
-        ctx[s] = ctx_start(
-          xl_oq_slot[s].info.hdr.fmt[2:1],
-          xl_oq_slot[s].info.hdr.typ,
-          xl_oq_slot[s].info.hdr.length,
-          xl_oq_slot[s].info.hdr.addr[5:0],
-          xl_oq_slot[s].dest
-        );
+        ctx[s] = '0;
+        ctx[s].steer = xl_oq_steer[s];
         info[s] = '{
             info: xl_oq_slot[s].info,
             dest: xl_oq_slot[s].dest,
@@ -189,20 +112,15 @@ module edy_oq_steer
     end
   end
 
-  // Rows still allowed, as flags over 0, 1 and 2
-  // A fresh header takes the flags from its own length rather than through
-  // the context mux, because the full row count comes too late for the row
-  // decisions.
+  // Rows still allowed, as flags over 0, 1 and 2. A fresh header takes them
+  // ready-made from translation.
   always_comb begin
     for (int s = 0; s < N_SLOT; s++) begin
       if (xl_oq_slot[s].hdr_valid) begin
-        for (int k = 0; k < 3; k++) begin
-          left_over[s][k] =
-              rows_beyond(xl_oq_slot[s].info.hdr.addr[5:0], xl_oq_slot[s].info.hdr.length, k);
-        end
+        left_over[s] = xl_oq_steer[s].rows_beyond;
       end else begin
         for (int k = 0; k < 3; k++) begin
-          left_over[s][k] = (ctx[s].rows_left > ROWS_W'(k));
+          left_over[s][k] = (ctx[s].steer.rows > ROWS_W'(k));
         end
       end
     end
@@ -212,8 +130,8 @@ module edy_oq_steer
   always_comb begin
     for (int s = 0; s < N_SLOT; s++) begin
       logic posted_target;
-      posted_target = (ctx[s].target == TARGET_CROSS_POST) || (ctx[s].target == TARGET_LOCAL_POST);
-      local_bad_end[s] = (ctx[s].target == TARGET_LOCAL_POST) && slot_eop[s] && slot_bad[s];
+      posted_target = ctx[s].steer.cross_post || ctx[s].steer.local_post;
+      local_bad_end[s] = ctx[s].steer.local_post && slot_eop[s] && slot_bad[s];
       for (int i = 0; i < ROWS_PER_SLOT; i++) begin
         row_in[s][i] = active[s] && xl_oq_slot[s].row_valid[i];
         row_gated[s][i] = row_in[s][i] ? xl_oq_slot[s].row[i] : '0;
@@ -252,9 +170,12 @@ module edy_oq_steer
   // Queue actions per slot
   always_comb begin
     for (int s = 0; s < N_SLOT; s++) begin
-      target_e target;
-      logic    good_end;
-      target = ctx[s].target;
+      // The row counts are used above
+      // verilator lint_off UNUSEDSIGNAL
+      xl_steer_t steer;
+      // verilator lint_on UNUSEDSIGNAL
+      logic      good_end;
+      steer = ctx[s].steer;
       good_end = slot_eop[s] && !slot_bad[s];
 
       step[s] = '0;
@@ -264,14 +185,14 @@ module edy_oq_steer
       step[s].row_last[0] = slot_eop[s] && step[s].row_push[0] && !row_normal[s][1];
       step[s].row[0] = (row_extra[s] && ctx[s].held) ? held_row : xl_oq_slot[s].row[0];
       step[s].row[1] = xl_oq_slot[s].row[1];
-      step[s].cross_rows = (target == TARGET_CROSS_POST);
-      step[s].local_rows = (target == TARGET_LOCAL_POST);
-      step[s].cross_hdr = xl_oq_slot[s].hdr_valid && (target == TARGET_CROSS_POST);
-      step[s].cross_end = slot_eop[s] && (target == TARGET_CROSS_POST);
-      step[s].local_hdr = good_end && (target == TARGET_LOCAL_POST);
+      step[s].cross_rows = steer.cross_post;
+      step[s].local_rows = steer.local_post;
+      step[s].cross_hdr = xl_oq_slot[s].hdr_valid && steer.cross_post;
+      step[s].cross_end = slot_eop[s] && steer.cross_post;
+      step[s].local_hdr = good_end && steer.local_post;
       step[s].local_end = step[s].local_hdr;
       step[s].end_bad = slot_bad[s];
-      step[s].credits = ctx[s].credits;
+      step[s].credits = steer.credits;
       if (!step[s].local_hdr) begin
         step[s].local_publish = '0;
       end else if (step[s].row_push == 2'b11) begin
@@ -281,16 +202,14 @@ module edy_oq_steer
       end else begin
         step[s].local_publish = ctx[s].rows_pushed;
       end
-      step[s].cross_np = good_end && (target == TARGET_CROSS_NP);
-      step[s].local_np = good_end && (target == TARGET_LOCAL_NP);
+      step[s].cross_np = good_end && steer.cross_np;
+      step[s].local_np = good_end && steer.local_np;
       step[s].info = info[s];
       step[s].operand = operand[s];
 
-      drop_posted[s] = slot_eop[s] && ctx[s].class_posted &&
-          ((target == TARGET_DROP) || local_bad_end[s]);
-      drop_np[s] = slot_eop[s] && ctx[s].class_np &&
-          ((target == TARGET_DROP) || (slot_bad[s] &&
-          (target == TARGET_CROSS_NP || target == TARGET_LOCAL_NP)));
+      drop_posted[s] = slot_eop[s] && steer.class_posted && (steer.drop || local_bad_end[s]);
+      drop_np[s] = slot_eop[s] && steer.class_np &&
+          (steer.drop || (slot_bad[s] && (steer.cross_np || steer.local_np)));
     end
   end
 
@@ -347,6 +266,19 @@ module edy_oq_steer
 
   assign steer_local_discard_next = local_bad_end[0];
 
+  // Window in-flight counts of accepted crossing requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      steer_inflight_inc <= '0;
+      steer_inflight_win <= '0;
+    end else begin
+      for (int s = 0; s < N_SLOT; s++) begin
+        steer_inflight_inc[s] <= step[s].cross_np && !info[s].lut_hit;
+        steer_inflight_win[s] <= (step[s].cross_np && !info[s].lut_hit) ? info[s].win : '0;
+      end
+    end
+  end
+
   // The crossing end count takes the end pushes from a copy of its own,
   // because the lane push drives every entry of the end queue. The copy is
   // marked keep so that synthesis does not join it with steer_lane_push.
@@ -374,9 +306,9 @@ module edy_oq_steer
   always_comb begin
     for (int s = 0; s < N_SLOT; s++) begin
       steer_drop_posted_hdr[s] = drop_posted[s];
-      steer_drop_posted_data[s] = drop_posted[s] ? 10'(ctx[s].credits) : '0;
+      steer_drop_posted_data[s] = drop_posted[s] ? 10'(ctx[s].steer.credits) : '0;
       steer_drop_np_hdr[s] = drop_np[s];
-      steer_drop_np_data[s] = drop_np[s] ? 10'(ctx[s].credits) : '0;
+      steer_drop_np_data[s] = drop_np[s] ? 10'(ctx[s].steer.credits) : '0;
     end
   end
 
@@ -408,7 +340,7 @@ module edy_oq_steer
       end
       seen = 3'(ctx[s].rows_seen) + 3'(rows_taken[s]);
       ctx_next[s] = ctx[s];
-      ctx_next[s].rows_left = ctx[s].rows_left - ROWS_W'(rows_taken[s]);
+      ctx_next[s].steer.rows = ctx[s].steer.rows - ROWS_W'(rows_taken[s]);
       ctx_next[s].rows_seen = (seen > 3'd2) ? 2'd2 : seen[1:0];
       if (step[s].row_push == 2'b11) begin
         ctx_next[s].rows_pushed = pushed_two[s];
@@ -474,6 +406,6 @@ module edy_oq_steer
 
   assign held_row = hold_stage_valid_q ? hold_stage_q : held_row_q;
 
-  assign steer_cross_open = open_valid_q && (open_ctx_q.target == TARGET_CROSS_POST);
+  assign steer_cross_open = open_valid_q && open_ctx_q.steer.cross_post;
 
 endmodule

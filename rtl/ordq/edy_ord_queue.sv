@@ -9,10 +9,12 @@
 module edy_ord_queue
   import edy_pkg::*;
   import edy_oq_pkg::*;
+  import edy_xlate_pkg::xl_steer_t;
 (
     input  logic                              clk,
     input  logic                              rst_n,
     input  xl_slot_t    [    N_SLOT-1:0]      xl_oq_slot,
+    input  xl_steer_t   [    N_SLOT-1:0]      xl_oq_steer,
     input  logic                              tx_oq_post_ready,
     input  logic        [           1:0]      tx_oq_row_pop,
     input  logic                              regs_oq_post_ready,
@@ -156,6 +158,7 @@ module edy_ord_queue
       .clk(clk),
       .rst_n(rst_n),
       .xl_oq_slot(xl_oq_slot),
+      .xl_oq_steer(xl_oq_steer),
       .steer_step(slot_step),
       .steer_lane_push(lane_push),
       .steer_cross_end(cross_end_copy),
@@ -167,7 +170,9 @@ module edy_ord_queue
       .steer_drop_posted_hdr(drop_posted_hdr),
       .steer_drop_posted_data(drop_posted_data),
       .steer_drop_np_hdr(drop_np_hdr),
-      .steer_drop_np_data(drop_np_data)
+      .steer_drop_np_data(drop_np_data),
+      .steer_inflight_inc(oq_trk_inflight_inc),
+      .steer_inflight_win(oq_trk_inflight_win)
   );
 
   // Local writes enqueued; a request in slot 1 counts a local write that
@@ -417,14 +422,6 @@ module edy_ord_queue
   assign oq_trk_np_enq = cross_np_lane;
   assign oq_lcq_np_enq = local_np_lane;
 
-  // Window in-flight counts of accepted crossing requests
-  always_comb begin
-    for (int s = 0; s < N_SLOT; s++) begin
-      oq_trk_inflight_inc[s] = slot_step[s].cross_np && !slot_step[s].info.lut_hit;
-      oq_trk_inflight_win[s] = oq_trk_inflight_inc[s] ? slot_step[s].info.win : '0;
-    end
-  end
-
   // Credit returns, dropped TLPs included
   // Returns and drops enter per lane, so their sum is taken after the first
   // register
@@ -548,12 +545,11 @@ module edy_ord_queue
   // picks do not drive the header queue writes or the outputs. seq_next_q[k]
   // is the count of the next cycle before the crossing headers queued in it,
   // plus k: this cycle's count plus the atomic take and minus the flush of
-  // this cycle. The crossing headers queued next take k = 1 and 2, and the
-  // outputs add the headers queued in their own cycle by a select on
-  // start_count_q. seq_ahead spans the count minus two to plus eight.
+  // this cycle. The crossing headers queued next take k = 1 and 2.
+  // seq_ahead spans the count minus two to plus eight.
   seq_t [10:0] seq_ahead;
   seq_t [ 6:0] seq_from_pick;
-  seq_t [ 4:0] seq_next_q;
+  seq_t [ 2:1] seq_next_q;
 
   assign seq_ahead = {seq_count_eight, seq_count_seven, seq_look, seq_count_less_two};
 
@@ -569,11 +565,11 @@ module edy_ord_queue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int k = 0; k < 5; k++) begin
+      for (int k = 1; k < 3; k++) begin
         seq_next_q[k] <= seq_t'(k);
       end
     end else begin
-      for (int k = 0; k < 5; k++) begin
+      for (int k = 1; k < 3; k++) begin
         case ({
           atm_oq_seq_take, cross_hdr_flushed
         })
@@ -587,27 +583,49 @@ module edy_ord_queue
 
   assign cross_seq = seq_next_q[2:1];
 
+  // Numbers at the outputs, registered so that every port leaves a flop. In
+  // the next cycle they are the count before the crossing headers queued in
+  // that cycle plus c, c + 1 and c + 2, where c is the number of those
+  // headers, start_count now.
+  // The candidates for every c are picked first, and the late start count
+  // only picks one of three.
+  seq_t [2:0][2:0] seq_out_next;
+  seq_t            seq_count_q;
+  seq_t            atm_seq_q;
+  seq_t            seq_after_q;
+
   always_comb begin
-    case (start_count_q)
-      2'd1: begin
-        oq_seq_count = seq_next_q[1];
-        oq_atm_seq = seq_next_q[2];
-        oq_tx_seq_after = seq_next_q[3];
+    for (int c = 0; c < 3; c++) begin
+      for (int k = 0; k < 3; k++) begin
+        case ({
+          atm_oq_seq_take, cross_hdr_flushed
+        })
+          2'b01:   seq_out_next[c][k] = seq_from_pick[c+k];
+          2'b10:   seq_out_next[c][k] = seq_from_pick[c+k+2];
+          default: seq_out_next[c][k] = seq_from_pick[c+k+1];
+        endcase
       end
-      2'd2: begin
-        oq_seq_count = seq_next_q[2];
-        oq_atm_seq = seq_next_q[3];
-        oq_tx_seq_after = seq_next_q[4];
-      end
-      default: begin
-        oq_seq_count = seq_next_q[0];
-        oq_atm_seq = seq_next_q[1];
-        oq_tx_seq_after = seq_next_q[2];
-      end
-    endcase
+    end
   end
 
-  assign oq_tx_seq_next = oq_atm_seq;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_count_q <= seq_t'(0);
+      atm_seq_q   <= seq_t'(1);
+      seq_after_q <= seq_t'(2);
+    end else begin
+      case (start_count)
+        2'd1: {seq_after_q, atm_seq_q, seq_count_q} <= seq_out_next[1];
+        2'd2: {seq_after_q, atm_seq_q, seq_count_q} <= seq_out_next[2];
+        default: {seq_after_q, atm_seq_q, seq_count_q} <= seq_out_next[0];
+      endcase
+    end
+  end
+
+  assign oq_seq_count = seq_count_q;
+  assign oq_atm_seq = atm_seq_q;
+  assign oq_tx_seq_after = seq_after_q;
+  assign oq_tx_seq_next = atm_seq_q;
 
   // Local writes performed are counted a cycle late, so that no carry chain
   // hangs off the register file's handshake. The late count only delays a

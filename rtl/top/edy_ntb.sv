@@ -282,6 +282,7 @@ module edy_ntb
   rx_slot_t    [    N_SLOT-1:0]                rxp_xl_slot        [N_SIDE];
   err_evt_t    [    N_SLOT-1:0]                rxp_err_evt        [N_SIDE];
   xl_slot_t    [    N_SLOT-1:0]                xl_oq_slot         [N_SIDE];
+  edy_xlate_pkg::xl_steer_t [N_SLOT-1:0]        xl_oq_steer        [N_SIDE];
   err_evt_t    [    N_SLOT-1:0]                xl_err_evt         [N_SIDE];
   reg_req_t                                    regs_xl_req        [N_SIDE];
   logic        [REG_DATA_W-1:0]                xl_regs_rdata      [N_SIDE];
@@ -428,6 +429,7 @@ module edy_ntb
         .err_xl_far_down(err_down[F]),
         .regs_xl_req    (regs_xl_req[s]),
         .xl_oq_slot     (xl_oq_slot[s]),
+        .xl_oq_steer    (xl_oq_steer[s]),
         .xl_err_evt     (xl_err_evt[s]),
         .xl_regs_rdata  (xl_regs_rdata[s])
     );
@@ -436,6 +438,7 @@ module edy_ntb
         .clk                (clk),
         .rst_n              (rst_n),
         .xl_oq_slot         (xl_oq_slot[s]),
+        .xl_oq_steer        (xl_oq_steer[s]),
         .tx_oq_post_ready   (tx_oq_post_ready[F]),
         .tx_oq_row_pop      (tx_oq_row_pop[F]),
         .regs_oq_post_ready (split_oq_post_ready[s]),

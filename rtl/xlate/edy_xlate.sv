@@ -19,6 +19,7 @@ module edy_xlate
     input  logic                       err_xl_far_down,
     input  reg_req_t                   regs_xl_req,
     output xl_slot_t  [    N_SLOT-1:0] xl_oq_slot,
+    output xl_steer_t [    N_SLOT-1:0] xl_oq_steer,
     output err_evt_t  [    N_SLOT-1:0] xl_err_evt,
     output logic      [REG_DATA_W-1:0] xl_regs_rdata
 );
@@ -253,6 +254,7 @@ module edy_xlate
         .lane_state_lut_idx_s1  (lane_state_lut_idx_s1[lane]),
         .lane_state_req_id_s1   (lane_state_req_id_s1[lane]),
         .xl_oq_slot             (xl_oq_slot[lane]),
+        .xl_oq_steer            (xl_oq_steer[lane]),
         .lane_xl_evt            (lane_xl_evt[lane])
     );
   end

@@ -1,7 +1,8 @@
 // One translation lane, stages 2 and 3. Stage 2 compares the TLP's BAR2
 // offset with every direct window at once, reads its lookup entry and keeps
 // the lowest window hit. Stage 3 picks the destination, forms the translated
-// address and raises the error event. Rows and end fields ride along.
+// address and raises the error event. Rows and end fields ride along, and
+// the ordering queue's steering is decoded with the destination.
 module edy_xlate_lane
   import edy_pkg::*;
   import edy_xlate_pkg::*;
@@ -24,6 +25,7 @@ module edy_xlate_lane
     output logic       [   LUT_W-1:0] lane_state_lut_idx_s1,
     output logic       [RID_ID_W-1:0] lane_state_req_id_s1,
     output xl_slot_t                  xl_oq_slot,
+    output xl_steer_t                 xl_oq_steer,
     output err_evt_t                  lane_xl_evt
 );
 
@@ -288,6 +290,7 @@ module edy_xlate_lane
   logic                            eop_bad_s3;
   err_type_e                       eop_reason_s3;
   logic                            evt_valid_s3;
+  xl_steer_t                       steer_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,6 +319,7 @@ module edy_xlate_lane
       lut_hit_s3     <= (dest_s2 == DEST_CROSS) && lookup_s2;
       lut_idx_s3     <= match_s2.lut_idx;
       fabric_only_s3 <= lookup_s2 ? match_s2.lut_fabric_only : match_s2.win_fabric_only;
+      steer_s3 <= steer_decode(hdr_s2.fmt[2:1], hdr_s2.typ, hdr_s2.length, hdr_s2.addr[5:0], dest_s2);
     end
     if (eop_s2) eop_reason_s3 <= eop_reason_s2;
     for (int unsigned r = 0; r < ROWS_PER_SLOT; r++) begin
@@ -340,6 +344,8 @@ module edy_xlate_lane
     xl_oq_slot.eop_bad     = eop_bad_s3;
     xl_oq_slot.eop_reason  = eop_reason_s3;
   end
+
+  assign xl_oq_steer = steer_s3;
 
   assign lane_xl_evt.valid = evt_valid_s3;
   assign lane_xl_evt.typ   = reason_s3;

@@ -84,4 +84,58 @@ package edy_xlate_pkg;
     logic [RID_ID_W-1:0] id;
   } rid_entry_t;
 
+  // Queue and row counts of a slot's TLP for the ordering queue, decoded
+  // with the destination so that the queue's steering starts from flops
+  localparam int unsigned STEER_ROWS_W = 7;
+
+  typedef struct packed {
+    logic                    cross_post;
+    logic                    local_post;
+    logic                    cross_np;
+    logic                    local_np;
+    logic                    drop;
+    logic                    class_posted;
+    logic                    class_np;
+    logic [8:0]              credits;
+    logic [STEER_ROWS_W-1:0] rows;
+    logic [2:0]              rows_beyond;
+  } xl_steer_t;
+
+  // Class from Fmt and Type, queue from the destination. rows counts the
+  // 64-byte rows of an address-aligned payload, and rows_beyond[k] is set
+  // when the payload reaches past its first k rows.
+  function automatic xl_steer_t steer_decode(input logic [2:1] fmt, input logic [4:0] typ,
+                                             input logic [9:0] length, input logic [5:0] start,
+                                             input dest_e dest);
+    xl_steer_t   steer;
+    logic        data;
+    logic        posted;
+    logic        cpl;
+    logic [12:0] end_byte;
+    data = fmt[1] && !fmt[2];
+    posted = (typ == TYPE_MEM && data) || (typ[4:3] == 2'b10);
+    cpl = (typ == TYPE_CPL) || (typ == TYPE_CPL_LOCK);
+    end_byte = 13'(start) + {length_dw(length), 2'b00};
+    steer = '0;
+    steer.class_posted = posted;
+    steer.class_np = !posted && !cpl;
+    steer.credits = data ? data_credits(length_dw(length)) : '0;
+    steer.rows = STEER_ROWS_W'((end_byte + 13'd63) >> 6);
+    for (int unsigned k = 0; k < 3; k++) begin
+      steer.rows_beyond[k] = end_byte > 13'(64 * k);
+    end
+    if (cpl) begin
+      steer.drop = 1'b0;
+    end else if (posted) begin
+      steer.cross_post = data && (dest == DEST_CROSS);
+      steer.local_post = data && (dest == DEST_REG || dest == DEST_SYNC);
+      steer.drop = !steer.cross_post && !steer.local_post;
+    end else begin
+      steer.cross_np = (dest == DEST_CROSS);
+      steer.local_np = (dest == DEST_REG || dest == DEST_SYNC || dest == DEST_REJECT);
+      steer.drop = !steer.cross_np && !steer.local_np;
+    end
+    return steer;
+  endfunction
+
 endpackage

@@ -306,10 +306,30 @@ module edy_xlate_state
   assign lut_hit_read = (read_pair_addr[PAIR_W-1:LUT_W] == PAIR_LUT_BASE[PAIR_W-1:LUT_W]);
   assign rid_hit = (read_pair_addr[PAIR_W-1:RID_PAIR_W] == PAIR_RID_BASE[PAIR_W-1:RID_PAIR_W]);
 
+  // Every read select is a one-hot AND-OR behind a decode of the address,
+  // so each request bit drives a decoder rather than every leaf of a wide mux
+  // tree. The request comes from another unit's flop, and that flop cannot
+  // drive thousands of select pins within the cycle.
+  logic [N_WIN-1:0] win_read_hot;
+  logic [N_LUT-1:0] lut_read_hot;
+  logic [RID_PAIRS-1:0] rid_read_hot;
+
+  always_comb begin
+    for (int unsigned w = 0; w < N_WIN; w++) begin
+      win_read_hot[w] = (win_index == WIN_IDX_W'(w));
+    end
+    for (int unsigned i = 0; i < N_LUT; i++) begin
+      lut_read_hot[i] = (lut_index == LUT_W'(i));
+    end
+    for (int unsigned i = 0; i < RID_PAIRS; i++) begin
+      rid_read_hot[i] = (rid_index == RID_PAIR_W'(i));
+    end
+  end
+
   always_comb begin
     read_win = '0;
     for (int unsigned w = 0; w < N_WIN; w++) begin
-      if (win_index == WIN_IDX_W'(w)) read_win = win_q[w];
+      read_win |= win_q[w] & {$bits(win_state_t){win_read_hot[w]}};
     end
     case (win_field)
       2'd0: win_pair = {read_win.base, {WIN_ADDR_LSB{1'b0}}};
@@ -320,13 +340,21 @@ module edy_xlate_state
     endcase
   end
 
-  assign read_entry = lut_view(
-      lut_fields_q[lut_index], lut_lo_written_q[lut_index], lut_hi_written_q[lut_index]
-  );
+  always_comb begin
+    read_entry = '0;
+    for (int unsigned i = 0; i < N_LUT; i++) begin
+      read_entry |= lut_view(lut_fields_q[i], lut_lo_written_q[i], lut_hi_written_q[i]) &
+          {$bits(lut_entry_t){lut_read_hot[i]}};
+    end
+    rid_pair = '0;
+    for (int unsigned i = 0; i < RID_PAIRS; i++) begin
+      rid_pair |= {rid_dword(rid_q[2*i+1]), rid_dword(rid_q[2*i])} & {REG_DATA_W{rid_read_hot[i]}};
+    end
+  end
+
   assign lut_pair = {
     read_entry.base, {(LUT_ADDR_LSB - 2) {1'b0}}, read_entry.fabric_only, read_entry.valid
   };
-  assign rid_pair = {rid_dword(rid_q[2*rid_index+1]), rid_dword(rid_q[2*rid_index])};
 
   always_comb begin
     read_pair = '0;

@@ -8,7 +8,7 @@ COCOTB_TOPLEVEL := edy_ord_queue
 COCOTB_TEST_MODULES := test_ord_queue
 SIM_BUILD ?= $(REPO)/build/unit/ord_queue
 export COCOTB_RESULTS_FILE ?= $(SIM_BUILD)/results.xml
-VERILOG_SOURCES := $(REPO)/rtl/pkg/edy_pkg.sv \
+VERILOG_SOURCES := $(REPO)/rtl/pkg/edy_pkg.sv $(REPO)/rtl/xlate/edy_xlate_pkg.sv \
 	$(addprefix $(REPO)/,$(shell cat $(addprefix $(REPO)/,$(FILE_LISTS))))
 COMPILE_ARGS += --assert -Wno-fatal -Wno-UNUSEDPARAM --x-assign unique --x-initial unique
 # Flops and RAMs start from random values

@@ -20,6 +20,11 @@ XL_SLOT = [
     ("row", 2 * ROW_BITS), ("eop", 1), ("eop_bad", 1), ("eop_reason", 4),
 ]
 
+XL_STEER = [
+    ("cross_post", 1), ("local_post", 1), ("cross_np", 1), ("local_np", 1), ("drop", 1),
+    ("class_posted", 1), ("class_np", 1), ("credits", 9), ("rows", 7), ("rows_beyond", 3),
+]
+
 POST_HDR = [("hdr", TLP_HDR), ("seq", 32), ("win", 3)]
 LOCAL_POST = [("hdr", TLP_HDR), ("dest", 3)]
 NP_REQ = [
@@ -78,4 +83,32 @@ def unpack(layout, word):
         else:
             out[name] = word & ((1 << w) - 1)
             word >>= w
+    return out
+
+
+def steer_fields(hdr, dest):
+    """Queue and row counts that translation decodes beside a slot's header."""
+    fmt, typ, length = hdr.get("fmt", 0), hdr.get("typ", 0), hdr.get("length", 0)
+    data = fmt in (FMT_3DW_DATA, FMT_4DW_DATA)
+    posted = (typ == TYPE_MEM and data) or (typ >> 3) == 0b10
+    cpl = typ in (TYPE_CPL, TYPE_CPL + 1)
+    dwords = length or 1024
+    end_byte = (hdr.get("addr", 0) & 63) + 4 * dwords
+    out = {
+        "class_posted": int(posted),
+        "class_np": int(not posted and not cpl),
+        "credits": (dwords + 3) // 4 if data else 0,
+        "rows": (end_byte + 63) // 64,
+        "rows_beyond": sum(1 << k for k in range(3) if end_byte > 64 * k),
+    }
+    if cpl:
+        return out
+    if posted:
+        out["cross_post"] = int(data and dest == DEST_CROSS)
+        out["local_post"] = int(data and dest in (DEST_REG, DEST_SYNC))
+        out["drop"] = int(not out["cross_post"] and not out["local_post"])
+    else:
+        out["cross_np"] = int(dest == DEST_CROSS)
+        out["local_np"] = int(dest in (DEST_REG, DEST_SYNC, DEST_REJECT))
+        out["drop"] = int(not out["cross_np"] and not out["local_np"])
     return out

@@ -9,14 +9,15 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from oq_fields import (
-    DEST_CROSS, LOCAL_POST, NP_REQ, NPD_ADV, NPH_ADV, PD_ADV, PH_ADV, POST_HDR, ROW_BITS,
-    TLP_HDR, XL_SLOT, pack, unpack, width,
+    DEST_CROSS, DEST_REG, LOCAL_POST, NP_REQ, NPD_ADV, NPH_ADV, PD_ADV, PH_ADV, POST_HDR,
+    ROW_BITS, TLP_HDR, XL_SLOT, XL_STEER, pack, steer_fields, unpack, width,
 )
 from oq_model import (
     TlpFactory, age_window, build_rows, expected_operand, has_data, row_matches,
 )
 
 SLOT_W = width(XL_SLOT)
+STEER_W = width(XL_STEER)
 ROW_MASK = (1 << ROW_BITS) - 1
 
 MIX_ALL = {"XP": 6, "LP": 3, "PDROP": 1, "MSG": 1, "XN": 3, "LN": 3, "NDROP": 1, "CPL": 2}
@@ -345,9 +346,16 @@ class Bench:
 
         slots = self.slots_for_cycle()
         word = 0
+        steer_word = 0
         for s in (1, 0):
             word = (word << SLOT_W) | (pack(XL_SLOT, slots[s]) if slots[s] else 0)
+            steer = 0
+            if slots[s] and slots[s].get("hdr_valid"):
+                fields = steer_fields(slots[s]["info"]["hdr"], slots[s].get("dest", 0))
+                steer = pack(XL_STEER, fields)
+            steer_word = (steer_word << STEER_W) | steer
         dut.xl_oq_slot.value = word
+        dut.xl_oq_steer.value = steer_word
         dut.tx_oq_post_ready.value = tx_ready
         dut.tx_oq_row_pop.value = tx_pop
         dut.regs_oq_post_ready.value = regs_ready
@@ -448,6 +456,7 @@ async def reset(dut):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.rst_n.value = 0
     dut.xl_oq_slot.value = 0
+    dut.xl_oq_steer.value = 0
     for name in ("tx_oq_post_ready", "tx_oq_row_pop", "regs_oq_post_ready", "regs_oq_row_pop",
                  "regs_oq_post_done", "trk_oq_np_ready", "lcq_oq_np_ready", "trk_oq_age_tick",
                  "err_oq_far_down", "atm_oq_seq_take"):
@@ -624,4 +633,58 @@ async def test_cut_through_latency(dut):
         bench.p_tx_ready = bench.p_tx_pop = 1.0
         await bench.drain()
         bench.p_tx_ready = bench.p_tx_pop = 0.0
+    finish(bench)
+
+
+@cocotb.test()
+async def test_np_offer_timing(dut):
+    """Requests into empty queues are offered two cycles after their end, and back to back with
+    ready held high each queue takes one per cycle; then the same stream under backpressure."""
+    await reset(dut)
+    bench = Bench(dut, seed_of("np_offer"))
+    bench.generate = False
+    bench.p_bad = 0.0
+    bench.p_idle = 0.0
+    bench.p_slot1 = 0.0
+    bench.p_np_ready = 1.0
+
+    # One short read alone into each empty queue: the push and the offer's
+    # take meet the empty head in the same cycle
+    for dest, port in ((DEST_CROSS, dut.oq_trk_np_valid), (DEST_REG, dut.oq_lcq_np_valid)):
+        tlp = bench.factory.read(dest)
+        tlp.hdr["length"] = 1
+        bench.factory.count += 1
+        tlp.index = bench.factory.count
+        bench.prepare(tlp)
+        bench.source.append(tlp)
+        start = bench.cycle + 1
+        seen = None
+        for _ in range(8):
+            await bench.step()
+            if seen is None and value(port):
+                seen = bench.cycle
+        assert seen is not None, f"request to dest {dest} never offered"
+        assert seen - start == 2, f"request to dest {dest} offered {seen - start} cycles after arrival"
+
+    # Back to back at full rate, one single-beat read per cycle alternating
+    # between the queues, then with ready low a third of the time
+    for p_ready in (1.0, 0.67):
+        bench.p_np_ready = p_ready
+        sent = 200
+        for index in range(sent):
+            tlp = bench.factory.read(DEST_CROSS if index % 2 else DEST_REG)
+            tlp.hdr["length"] = 1
+            bench.factory.count += 1
+            tlp.index = bench.factory.count
+            bench.prepare(tlp)
+            bench.source.append(tlp)
+        taken_before = bench.taken["XN"] + bench.taken["LN"]
+        start = bench.cycle
+        await bench.drain()
+        taken = bench.taken["XN"] + bench.taken["LN"] - taken_before
+        cycles = bench.cycle - start
+        dut._log.info("ready %.2f: %d requests taken in %d cycles", p_ready, taken, cycles)
+        assert taken == sent, f"{taken} of {sent} requests taken"
+        if p_ready == 1.0:
+            assert cycles <= sent + 8, f"{sent} back-to-back requests took {cycles} cycles"
     finish(bench)

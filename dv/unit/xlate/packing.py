@@ -71,6 +71,11 @@ XL_SLOT = Struct(
     ("row", 2 * ROW_BITS), ("eop", 1), ("eop_bad", 1), ("eop_reason", 4),
 )
 
+XL_STEER = Struct(
+    ("cross_post", 1), ("local_post", 1), ("cross_np", 1), ("local_np", 1), ("drop", 1),
+    ("class_posted", 1), ("class_np", 1), ("credits", 9), ("rows", 7), ("rows_beyond", 3),
+)
+
 ERR_EVT = Struct(("valid", 1), ("typ", 4), ("hdr", TLP_HDR))
 
 REG_REQ = Struct(("valid", 1), ("write", 1), ("wide", 1), ("addr", 16), ("wdata", 64))

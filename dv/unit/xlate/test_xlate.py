@@ -8,12 +8,13 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
-from packing import (CFG_SIDE, ERR_EVT, REG_REQ, ROW_BITS, RX_SLOT, XL_SLOT, pack_array,
-                     unpack_array)
-from xlate_model import (ATOMIC_KINDS, DEST_CROSS, DEST_REJECT, KIND_BAD, KIND_CAS, KIND_CPL,
-                         KIND_CPLD, KIND_FETCHADD, KIND_MRD, KIND_MSG, KIND_MWR, KIND_SWAP,
-                         KIND_UNSUP_NP, KIND_UNSUP_P, POSTED_KINDS, REG_CTRL, REG_LUT_BASE,
-                         REG_RID_BASE, REG_WIN_BASE, WIN_STRIDE, XlateModel)
+from packing import (CFG_SIDE, ERR_EVT, REG_REQ, ROW_BITS, RX_SLOT, XL_SLOT, XL_STEER,
+                     pack_array, unpack_array)
+from xlate_model import (ATOMIC_KINDS, DEST_CROSS, DEST_REG, DEST_REJECT, DEST_SYNC, KIND_BAD,
+                         KIND_CAS, KIND_CPL, KIND_CPLD, KIND_FETCHADD, KIND_MRD, KIND_MSG,
+                         KIND_MWR, KIND_SWAP, KIND_UNSUP_NP, KIND_UNSUP_P, POSTED_KINDS,
+                         REG_CTRL, REG_LUT_BASE, REG_RID_BASE, REG_WIN_BASE, WIN_STRIDE,
+                         XlateModel)
 
 N_WIN = int(os.environ.get("N_WIN", "8"))
 N_LUT = int(os.environ.get("N_LUT", "128"))
@@ -45,6 +46,29 @@ def make_tlp(kind, bar, addr, length=1, first_be=0xF, last_be=None, ep=0, bad=0,
         rows = [random.getrandbits(ROW_BITS) for _ in range(random.choice((1, 2)))]
     return {"kind": kind, "bar": bar, "hdr": hdr, "extent_dw": extent_dw, "bad": bad,
             "reason": reason, "eop": 1, "eop_bad": eop_bad, "rows": rows}
+
+
+def expected_steer(hdr, dest):
+    """Ordering-queue steering of a header: queue, class, credits and row counts."""
+    fmt, typ = hdr["fmt"], hdr["typ"]
+    data = (fmt >> 1) & 1 and not fmt >> 2
+    cpl = typ in (0b01010, 0b01011)
+    posted = (typ == 0 and data) or typ >> 3 == 0b10
+    dwords = hdr["length"] or 1024
+    end_byte = hdr["addr"] % 64 + 4 * dwords
+    steer = {"class_posted": int(posted), "class_np": int(not posted and not cpl),
+             "credits": -(-dwords // 4) if data else 0, "rows": -(-end_byte // 64),
+             "rows_beyond": sum(1 << k for k in range(3) if end_byte > 64 * k)}
+    if not cpl:
+        if posted:
+            steer["cross_post"] = int(bool(data) and dest == DEST_CROSS)
+            steer["local_post"] = int(bool(data) and dest in (DEST_REG, DEST_SYNC))
+        else:
+            steer["cross_np"] = int(dest == DEST_CROSS)
+            steer["local_np"] = int(dest in (DEST_REG, DEST_SYNC, DEST_REJECT))
+        steer["drop"] = int(not any(steer.get(name) for name in
+                                    ("cross_post", "local_post", "cross_np", "local_np")))
+    return steer
 
 
 def reg_write(offset, value, wide=False):
@@ -167,7 +191,8 @@ class Harness:
     def check(self, expected):
         slots = unpack_array(XL_SLOT, self.dut.xl_oq_slot.value.to_unsigned(), 2)
         events = unpack_array(ERR_EVT, self.dut.xl_err_evt.value.to_unsigned(), 2)
-        for lane, (exp, out, evt) in enumerate(zip(expected, slots, events)):
+        steers = unpack_array(XL_STEER, self.dut.xl_oq_steer.value.to_unsigned(), 2)
+        for lane, (exp, out, evt, steer) in enumerate(zip(expected, slots, events, steers)):
             if exp is None:
                 assert out["hdr_valid"] == 0 and out["row_valid"] == 0 and out["eop"] == 0, \
                     f"lane {lane}: output where none was sent"
@@ -195,6 +220,9 @@ class Harness:
             assert out["info"]["hdr"] == result["hdr"], \
                 f"{where}: header {out['info']['hdr']} expected {result['hdr']}"
             assert out["info"]["kind"] == tlp["kind"] and out["info"]["bar"] == tlp["bar"]
+            want_steer = expected_steer(result["hdr"], result["dest"])
+            assert steer == dict(XL_STEER.unpack(0), **want_steer), \
+                f"{where}: steering {steer}, expected {want_steer}"
             if result["dest"] == DEST_CROSS:
                 assert out["lut_hit"] == result["lut_hit"], f"{where}: lut_hit"
                 assert out["fabric_only"] == result["fabric_only"], f"{where}: fabric_only"

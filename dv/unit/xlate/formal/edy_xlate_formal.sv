@@ -33,6 +33,10 @@ module edy_xlate_formal
   end
 
   xl_slot_t [    N_SLOT-1:0] xl_oq_slot;
+  // Not checked by the range proof
+  // verilator lint_off UNUSEDSIGNAL
+  edy_xlate_pkg::xl_steer_t [N_SLOT-1:0] xl_oq_steer;
+  // verilator lint_on UNUSEDSIGNAL
   err_evt_t [    N_SLOT-1:0] xl_err_evt;
   logic     [REG_DATA_W-1:0] xl_regs_rdata;
 
@@ -49,6 +53,7 @@ module edy_xlate_formal
       .err_xl_far_down(err_xl_far_down),
       .regs_xl_req    (regs_xl_req),
       .xl_oq_slot     (xl_oq_slot),
+      .xl_oq_steer    (xl_oq_steer),
       .xl_err_evt     (xl_err_evt),
       .xl_regs_rdata  (xl_regs_rdata)
   );
