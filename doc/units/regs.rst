@@ -43,11 +43,17 @@ Reads
 
 The local completer has no ready, so every read is taken. Reads go out on all four buses in the
 cycle after they arrive, the answers are merged with the register file's own registers, and the data
-returns on ``regs_lcq_rd_data`` three cycles after the request, in order. The error bus has request
-flops of its own, which take the read or the error write of the cycle, so the error unit's read
-decode does not start behind the fan-out of the shared read address into the translation tables. The
-bound checker asserts that at most one owner answers for each dword. ``CAPS`` is built from the
-parameters (``0x3508_0708`` in the default build).
+returns on ``regs_lcq_rd_data`` three cycles after the request, in order. The bound checker asserts
+that at most one owner answers for each dword. ``CAPS`` is built from the parameters
+(``0x3508_0708`` in the default build).
+
+Every bus leaves request flops of its own, so each port comes straight from a flop and each net
+carries the read decode of one owner only. The error and doorbell buses pick between the read and
+their write ahead of their flops. A read and a write never meet on one bus, because a write waits
+in the FIFO while a read is taken. The translation and tracker copies hold the same values as the
+register file's own read flops and are marked keep, so that synthesis does not join them. The
+completion timeout passed to the tracker has a flop of its own as well, loaded with one where zero
+is written.
 
 Error unit
 ----------

@@ -117,19 +117,25 @@ module edy_regfile
         (head_wide || !head.hdr.addr[2]);
     assign timeout_data = head_data[CPL_TIMEOUT_W-1:0];
 
+    // The value passed on has a flop of its own, so the tracker's port
+    // leaves a flop
+    logic [CPL_TIMEOUT_W-1:0] timeout_used_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        timeout_q <= CPL_TIMEOUT_RESET_US;
+        timeout_q      <= CPL_TIMEOUT_RESET_US;
+        timeout_used_q <= (CPL_TIMEOUT_RESET_US == '0) ? CPL_TIMEOUT_W'(1) : CPL_TIMEOUT_RESET_US;
       end else if (timeout_write) begin
-        timeout_q <= timeout_data;
+        timeout_q      <= timeout_data;
+        timeout_used_q <= (timeout_data == '0) ? CPL_TIMEOUT_W'(1) : timeout_data;
       end
     end
 
-    assign regs_trk_timeout_us[side] = (timeout_q == '0) ? CPL_TIMEOUT_W'(1) : timeout_q;
+    assign regs_trk_timeout_us[side] = timeout_used_q;
 
     // Read pipeline: bus, owner answer, merge
     logic                  rd_valid_1;
-    logic [REG_ADDR_W-1:0] rd_addr_1;
+    logic [REG_ADDR_W-1:2] rd_addr_1;
     logic                  rd_wide_1;
     logic                  rd_valid_2;
     logic [REG_DATA_W-1:0] local_data_2;
@@ -138,8 +144,6 @@ module edy_regfile
     logic [          31:0] status_dword;
     logic                  err_write_1;
     logic                  db_write_1;
-    logic [REG_ADDR_W-1:0] write_addr_1;
-    logic                  write_wide_1;
     logic [REG_DATA_W-1:0] write_data_1;
     logic                  err_valid_1;
     logic                  err_wide_1;
@@ -163,17 +167,15 @@ module edy_regfile
       end
     end
 
-    // The bus write is captured from every valid head and qualified by
+    // The bus write data is captured from every valid head and qualified by
     // err_write_1 or db_write_1 alone, which keeps the pop decision off the
     // data enables
     always_ff @(posedge clk) begin
       if (lcq_regs_rd_valid[side]) begin
-        rd_addr_1 <= lcq_regs_rd_addr[side];
+        rd_addr_1 <= lcq_regs_rd_addr[side][REG_ADDR_W-1:2];
         rd_wide_1 <= lcq_regs_rd_wide[side];
       end
       if (oq_regs_post_valid[side]) begin
-        write_addr_1 <= head.hdr.addr[REG_ADDR_W-1:0];
-        write_wide_1 <= head_wide;
         write_data_1 <= bus_data;
       end
     end
@@ -190,25 +192,65 @@ module edy_regfile
       end
     end
 
+    // Every owner's bus leaves request flops of its own. One shared copy
+    // would carry the read decodes of all owners on its nets, and the
+    // doorbell bus would pass the write select after its flops. The copies
+    // are marked keep so that synthesis does not join them.
+    (* keep *) logic                  xl_valid_1;
+    (* keep *) logic                  xl_wide_1;
+    (* keep *) logic [REG_ADDR_W-1:0] xl_addr_1;
+    (* keep *) logic                  trk_valid_1;
+    (* keep *) logic                  trk_wide_1;
+    (* keep *) logic [REG_ADDR_W-1:0] trk_addr_1;
+    logic                             db_valid_1;
+    logic                             db_wide_1;
+    logic            [REG_ADDR_W-1:0] db_addr_1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        xl_valid_1  <= 1'b0;
+        trk_valid_1 <= 1'b0;
+        db_valid_1  <= 1'b0;
+      end else begin
+        xl_valid_1  <= lcq_regs_rd_valid[side];
+        trk_valid_1 <= lcq_regs_rd_valid[side];
+        db_valid_1  <= lcq_regs_rd_valid[side] || (head_done && head_db);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lcq_regs_rd_valid[side]) begin
+        xl_addr_1  <= lcq_regs_rd_addr[side];
+        xl_wide_1  <= lcq_regs_rd_wide[side];
+        trk_addr_1 <= lcq_regs_rd_addr[side];
+        trk_wide_1 <= lcq_regs_rd_wide[side];
+      end
+      if (lcq_regs_rd_valid[side] || oq_regs_post_valid[side]) begin
+        db_addr_1 <= lcq_regs_rd_valid[side] ? lcq_regs_rd_addr[side] :
+            head.hdr.addr[REG_ADDR_W-1:0];
+        db_wide_1 <= lcq_regs_rd_valid[side] ? lcq_regs_rd_wide[side] : head_wide;
+      end
+    end
+
     always_comb begin
       regs_xl_req[side]        = '0;
-      regs_xl_req[side].valid  = rd_valid_1;
-      regs_xl_req[side].wide   = rd_wide_1;
-      regs_xl_req[side].addr   = rd_addr_1;
-      regs_trk_req[side]       = regs_xl_req[side];
-      regs_db_req[side]        = regs_xl_req[side];
+      regs_xl_req[side].valid  = xl_valid_1;
+      regs_xl_req[side].wide   = xl_wide_1;
+      regs_xl_req[side].addr   = xl_addr_1;
+      regs_trk_req[side]       = '0;
+      regs_trk_req[side].valid = trk_valid_1;
+      regs_trk_req[side].wide  = trk_wide_1;
+      regs_trk_req[side].addr  = trk_addr_1;
+      regs_db_req[side].valid  = db_valid_1;
+      regs_db_req[side].write  = db_write_1;
+      regs_db_req[side].wide   = db_wide_1;
+      regs_db_req[side].addr   = db_addr_1;
+      regs_db_req[side].wdata  = write_data_1;
       regs_err_req[side].valid = err_valid_1;
       regs_err_req[side].write = err_write_1;
       regs_err_req[side].wide  = err_wide_1;
       regs_err_req[side].addr  = err_addr_1;
       regs_err_req[side].wdata = write_data_1;
-      if (db_write_1) begin
-        regs_db_req[side].valid = 1'b1;
-        regs_db_req[side].write = 1'b1;
-        regs_db_req[side].wide  = write_wide_1;
-        regs_db_req[side].addr  = write_addr_1;
-        regs_db_req[side].wdata = write_data_1;
-      end
     end
 
     // Registers served here
