@@ -21,9 +21,12 @@ receive writes, each on its own bus.
 Writes
 ------
 
-Each side drains its local posted FIFO one TLP per cycle. We pop the rows of the head TLP, up to
-two per cycle, and take the header together with its last row. A register write then does one of
-the following:
+Each side drains its local posted FIFO through the local posted split, one TLP every two cycles.
+We decide from the FIFO's outputs which rows of the head TLP to pop, up to two, and take the
+header together with its last row. The pops leave flops in the next cycle, while the FIFO still
+shows the same TLP, so we decide nothing in that cycle. A pop that followed the FIFO's outputs
+within the cycle would close a loop through the ordering queue, the split and the register file,
+which does not fit the clock. A register write then does one of the following:
 
 * ``CPL_TIMEOUT`` is written here. The stored value reads back as written, and zero is passed to
   the tracker as one.
@@ -33,9 +36,9 @@ the following:
   the next cycle.
 * Translation offsets are ignored, because translation applied the write as it passed.
 
-Writes to the synchronization memory (``DEST_SYNC``) are popped and discarded. Every TLP taken
-from the FIFO pulses ``regs_oq_post_done`` one cycle later, in the same cycle as its bus write,
-so a later read from the same host always sees it. A read from the local completer goes out on
+Writes to the synchronization memory (``DEST_SYNC``) go to the memory through the split and never
+reach us. Every TLP we take pulses ``regs_oq_post_done`` in the cycle after the decision, in the
+same cycle as its pop and its bus write, so a later read from the same host always sees it. A read from the local completer goes out on
 every bus at once, so an error or doorbell write waits in the FIFO for a cycle without a read.
 
 Reads
@@ -52,8 +55,8 @@ carries the read decode of one owner only. The error and doorbell buses pick bet
 their write ahead of their flops. A read and a write never meet on one bus, because a write waits
 in the FIFO while a read is taken. The translation and tracker copies hold the same values as the
 register file's own read flops and are marked keep, so that synthesis does not join them. The
-completion timeout passed to the tracker has a flop of its own as well, loaded with one where zero
-is written.
+completion timeout passed to the tracker has a flop of its own as well. It follows the register a
+cycle later, with one in place of zero.
 
 Error unit
 ----------

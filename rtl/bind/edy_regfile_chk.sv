@@ -57,21 +57,22 @@ module edy_regfile_chk
     assert property (@(posedge clk) disable iff (!armed)
         regs_oq_post_ready[side] |->
         (regs_oq_row_pop[side] & oq_regs_row_last[side]) != '0);
-    logic                    ready_prev;
     logic [READ_LATENCY-1:0] read_history;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ready_prev   <= 1'b0;
         read_history <= '0;
       end else begin
-        ready_prev   <= regs_oq_post_ready[side];
         read_history <= {read_history[READ_LATENCY-2:0], lcq_regs_rd_valid[side]};
       end
     end
 
-    a_done_follows_write :
-    assert property (@(posedge clk) disable iff (!armed) regs_oq_post_done[side] == ready_prev);
+    a_done_with_pop :
+    assert property (@(posedge clk) disable iff (!armed)
+        regs_oq_post_done[side] == regs_oq_post_ready[side]);
+    a_pop_spaced :
+    assert property (@(posedge clk) disable iff (!armed)
+        regs_oq_row_pop[side] != '0 |=> regs_oq_row_pop[side] == '0);
 
     // Register bus
     a_read_latency :

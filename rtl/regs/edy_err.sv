@@ -327,6 +327,11 @@ module edy_err
 
   side_state_e                    state_q;
   logic        [DOWN_COUNT_W-1:0] down_cycles_q;
+  logic                           leave_down;
+  logic                           down_q;
+
+  assign leave_down = cfg_err_link_up && oq_err_flush_done && trk_err_flush_done && tx_err_idle &&
+      lcq_err_flush_done && (down_cycles_q == DOWN_COUNT_W'(DOWN_MIN_CYCLES));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -346,8 +351,7 @@ module edy_err
         SIDE_UP: if (link_fall) state_q <= SIDE_DOWN_ENTER;
         SIDE_DOWN_ENTER: state_q <= SIDE_DOWN;
         SIDE_DOWN: begin
-          if (cfg_err_link_up && oq_err_flush_done && trk_err_flush_done && tx_err_idle &&
-              lcq_err_flush_done && down_cycles_q == DOWN_COUNT_W'(DOWN_MIN_CYCLES)) begin
+          if (leave_down) begin
             state_q <= SIDE_UP;
           end
         end
@@ -356,7 +360,22 @@ module edy_err
     end
   end
 
-  assign err_down = (state_q != SIDE_UP);
+  // The down flag has a flop of its own, loaded with the next state, because
+  // twelve units read it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_q <= 1'b0;
+    end else begin
+      case (state_q)
+        SIDE_UP: down_q <= link_fall;
+        SIDE_DOWN_ENTER: down_q <= 1'b1;
+        SIDE_DOWN: down_q <= !leave_down;
+        default: down_q <= 1'b0;
+      endcase
+    end
+  end
+
+  assign err_down = down_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -93,13 +93,35 @@ module edy_regfile
     // A read owns the buses this cycle, so an error-unit or doorbell write waits
     assign bus_busy = (head_err || head_db) && lcq_regs_rd_valid[side];
 
-    assign row_pop_0 = oq_regs_post_valid[side] && oq_regs_row_valid[side][0] && !bus_busy;
+    // The pops leave flops a cycle after the decision, because a pop that
+    // followed the FIFO's outputs within the cycle closed a loop through the
+    // ordering queue, the split and this unit. The rows popped are still shown
+    // in the cycle the pop is out, so we decide nothing in that cycle, and the
+    // FIFO drains one TLP every two cycles.
+    logic [1:0] row_pop_q;
+    logic       post_pop_q;
+    logic       pop_out;
+
+    assign pop_out = row_pop_q[0];
+
+    assign row_pop_0 = oq_regs_post_valid[side] && oq_regs_row_valid[side][0] && !bus_busy &&
+        !pop_out;
     assign row_pop_1 = row_pop_0 && oq_regs_row_valid[side][1] && !oq_regs_row_last[side][0];
     assign head_done = (row_pop_0 && oq_regs_row_last[side][0]) ||
         (row_pop_1 && oq_regs_row_last[side][1]);
 
-    assign regs_oq_row_pop[side] = {row_pop_1, row_pop_0};
-    assign regs_oq_post_ready[side] = head_done;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        row_pop_q  <= '0;
+        post_pop_q <= 1'b0;
+      end else begin
+        row_pop_q  <= {row_pop_1, row_pop_0};
+        post_pop_q <= head_done;
+      end
+    end
+
+    assign regs_oq_row_pop[side] = row_pop_q;
+    assign regs_oq_post_ready[side] = post_pop_q;
 
     // Register data of the write, low dword at the lower address. A register
     // write is one or two dwords within 8 bytes, so its only row is row 0.
@@ -117,17 +139,24 @@ module edy_regfile
         (head_wide || !head.hdr.addr[2]);
     assign timeout_data = head_data[CPL_TIMEOUT_W-1:0];
 
-    // The value passed on has a flop of its own, so the tracker's port
-    // leaves a flop
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        timeout_q <= CPL_TIMEOUT_RESET_US;
+      end else if (timeout_write) begin
+        timeout_q <= timeout_data;
+      end
+    end
+
+    // The value passed on has a flop of its own, a cycle behind the register,
+    // so the tracker's port leaves a flop and the head's data select does not
+    // reach it
     logic [CPL_TIMEOUT_W-1:0] timeout_used_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        timeout_q      <= CPL_TIMEOUT_RESET_US;
         timeout_used_q <= (CPL_TIMEOUT_RESET_US == '0) ? CPL_TIMEOUT_W'(1) : CPL_TIMEOUT_RESET_US;
-      end else if (timeout_write) begin
-        timeout_q      <= timeout_data;
-        timeout_used_q <= (timeout_data == '0) ? CPL_TIMEOUT_W'(1) : timeout_data;
+      end else begin
+        timeout_used_q <= (timeout_q == '0) ? CPL_TIMEOUT_W'(1) : timeout_q;
       end
     end
 

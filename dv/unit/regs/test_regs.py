@@ -65,6 +65,9 @@ class Harness:
         self.flush_ok = [1, 1]
         self.lcq_flush_ok = [1, 1]
         self.done_count = [0, 0]
+        # Pops leave the register file's flops and take the rows shown at the
+        # next edge, so the FIFO model applies them one cycle after it sees them
+        self.pops_out = (0, 0)
         self.pending_reads = [None, None]
         self.seq_count = [0, 0]
         self.posted_sent = [0, 0]
@@ -159,8 +162,8 @@ class Harness:
         await RisingEdge(self.dut.clk)
         await ReadOnly()
         dut = self.dut
-        pops = dut.row_pop.value.to_unsigned()
-        ready = dut.post_ready.value.to_unsigned()
+        pops, ready = self.pops_out
+        self.pops_out = (dut.row_pop.value.to_unsigned(), dut.post_ready.value.to_unsigned())
         done = dut.post_done.value.to_unsigned()
         for side in range(2):
             queue = self.posted[side]
