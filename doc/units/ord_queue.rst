@@ -62,8 +62,10 @@ their banks. The reader prefetches the rows that have been written, in order, in
 FIFO and offers two rows per cycle. When the reader has caught up, a row written in a cycle goes
 straight to the output FIFO as well, so it never waits for a RAM read.
 
-The consumer's row pops only enter registers. The output FIFO, the queue counts and the end queue
-(below) take them one cycle later, and until then the outputs step over the rows already taken:
+The consumer's row pop is a ready. It may be high for rows that are not shown, and it takes only
+the rows shown under it, so both the egress and the register file can drive it from a flop a cycle
+after their decision. The pops only enter registers. The output FIFO, the queue counts and the end
+queue (below) take them one cycle later, and until then the outputs step over the rows already taken:
 the front four rows are selected from the registers, and the registered pop count picks the two
 that are offered. The consumer therefore sees the same rows in every cycle as if the pops had been
 applied at once, while no logic of ours lies between its pop and a flop. The header queues and the
@@ -73,7 +75,9 @@ the stored output FIFO, and the FIFO drops rows 0 and 1 at the end of *t* + 1.
 
 The header leaves through a head register that holds it until its local-order stamp is met (see
 below). A header that finds the queue and the head register empty is loaded into the head
-register directly. A crossing write that arrives at the unit in cycle *t* is therefore offered to
+register directly. The offer has a flop of its own, loaded with the head's next valid and stamp
+state together, so the local FIFO's ``post_valid`` comes straight from a flop and the crossing
+FIFO's passes only the flush gate. A crossing write that arrives at the unit in cycle *t* is therefore offered to
 the egress, header and first row, in cycle *t* + 2.
 
 Each TLP's last row carries a flag. The flag is a side bit of the row's queue entry, kept in a
@@ -126,12 +130,13 @@ an atomic take in the same cycle gets 43. In the next cycle ``oq_seq_count`` is 
 
 The steps of a cycle are registered before they are counted, so no carry chain lies between the
 take and the count. The counter offers look-ahead values (``edy_oq_counter``, the count minus two
-to plus eight). One cycle ahead, five of them are picked and registered: the count of the next
-cycle before the crossing headers queued in it, plus zero to four. The pick adds this cycle's
-atomic take and takes off its flush. The crossing headers queued in the next cycle take the values
-plus one and plus two, and ``oq_seq_count``, ``oq_atm_seq`` and ``oq_tx_seq_after`` select theirs
-by the registered number of crossing headers queued in their cycle. Every number that leaves the
-unit thus comes from these flops through one select, and its select is a flop as well.
+to plus eight). One cycle ahead, two of them are picked and registered for the crossing headers
+queued in the next cycle: the count of that cycle before its crossing headers, plus one and plus
+two. The pick adds this cycle's atomic take and takes off its flush. The outputs ``oq_seq_count``,
+``oq_atm_seq`` and ``oq_tx_seq_after`` have registers of their own. Their values for zero, one and
+two crossing headers in the next cycle are picked in parallel, and the number of crossing headers
+that steering reports in this cycle picks one of the three. Every number therefore leaves the unit
+straight from a flop.
 Only the low byte is added in a cycle. The upper bits keep
 their neighbours plus and minus one in registers and take one of them when the low byte wraps.
 Whether each look-ahead value wraps is kept in a flop loaded from the next low byte, because it
@@ -412,4 +417,8 @@ atomic_numbers            atomic takes in 60% of cycles between writes, up to th
 cut_through_latency       header and first row offered two cycles after arrival
 np_offer_timing           a request into an empty queue offered two cycles after its end, 200
                           requests back to back taken at one per cycle, then under backpressure
+tx_pop_as_ready           the egress's pop held high as a ready: a row taken the cycle it is
+                          shown, 64 writes of 512 bytes passing with the last row taken at most
+                          six cycles after it arrived, backpressure, and a far-side drop with
+                          the ready high
 ========================  =======================================================================

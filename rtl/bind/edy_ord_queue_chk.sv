@@ -163,8 +163,6 @@ module edy_ord_queue_chk
   // Row streams
   a_tx_rows_packed :
   assert property (@(posedge clk) disable iff (!armed) oq_tx_row_valid[1] |-> oq_tx_row_valid[0]);
-  a_tx_pop_valid :
-  assert property (@(posedge clk) disable iff (!armed) (tx_oq_row_pop & ~oq_tx_row_valid) == '0);
   a_tx_pop_packed :
   assert property (@(posedge clk) disable iff (!armed) tx_oq_row_pop[1] |-> tx_oq_row_pop[0]);
   a_regs_rows_packed :

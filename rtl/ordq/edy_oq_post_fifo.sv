@@ -143,11 +143,20 @@ module edy_oq_post_fifo
   // Head register and its stamp check
   assign head_load = hdr_queue_pop ? hdr_queue_rdata : fifo_hdr_wdata[0];
 
+  // The stamp check of a header leaving the queue reads the queue's data
+  // directly, so the consumer's take only picks its result
+  seq_t queue_stamp;
+  logic queue_met;
+
   if (CHECK_STAMP) begin : g_load_stamp
-    assign load_stamp = head_load[HDR_W-1-:SEQ_W];
+    assign load_stamp  = head_load[HDR_W-1-:SEQ_W];
+    assign queue_stamp = hdr_queue_rdata[HDR_W-1-:SEQ_W];
   end else begin : g_no_stamp
-    assign load_stamp = fifo_local_done;
+    assign load_stamp  = fifo_local_done;
+    assign queue_stamp = fifo_local_done;
   end
+
+  assign queue_met = stamp_met(fifo_local_done, queue_stamp);
 
   assign head_take = head_valid_q && (fifo_flush || (fifo_hdr_pop && head_ok_q));
   assign hdr_queue_pop = hdr_queue_valid && (!head_valid_q || head_take);
@@ -158,9 +167,7 @@ module edy_oq_post_fifo
       head_ok_q <= 1'b0;
     end else if (hdr_queue_pop || head_direct) begin
       head_valid_q <= 1'b1;
-      head_ok_q <= !CHECK_STAMP || (hdr_queue_pop ? stamp_met(
-          fifo_local_done, load_stamp
-      ) : fifo_hdr_met);
+      head_ok_q <= !CHECK_STAMP || (hdr_queue_pop ? queue_met : fifo_hdr_met);
     end else begin
       head_valid_q <= head_valid_q && !head_take;
       head_ok_q <= head_ok_q || stamp_met(fifo_local_done, head_stamp_q);
@@ -174,13 +181,31 @@ module edy_oq_post_fifo
     end
   end
 
-  assign fifo_hdr_valid = head_valid_q && head_ok_q && !fifo_flush;
+  // The offer leaves a flop of its own, loaded with the next head_valid_q
+  // and head_ok_q together. Only the flush, from the error unit's flop, is
+  // gated behind it.
+  logic offer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q <= 1'b0;
+    end else if (hdr_queue_pop || head_direct) begin
+      offer_q <= !CHECK_STAMP || (hdr_queue_pop ? queue_met : fifo_hdr_met);
+    end else begin
+      offer_q <= head_valid_q && !head_take &&
+          (head_ok_q || stamp_met(fifo_local_done, head_stamp_q));
+    end
+  end
+
+  assign fifo_hdr_valid = offer_q && !fifo_flush;
   assign fifo_hdr_rdata = head_data_q;
   assign fifo_hdr_flushed = head_valid_q && fifo_flush;
 
   // Row buffer. Each row's last flag is a side bit of its entry, so the flags
   // of the front rows come from the output flops with the rows.
-  assign row_pop = fifo_flush ? row_queue_valid : fifo_row_pop;
+  // The consumer's pop is a ready: it takes the rows shown under it, so it
+  // can leave the consumer's flop a cycle after its decision
+  assign row_pop = fifo_flush ? row_queue_valid : (fifo_row_pop & row_queue_valid);
 
   // verilator lint_off PINCONNECTEMPTY
   edy_bank_queue #(

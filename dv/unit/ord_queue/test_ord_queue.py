@@ -66,6 +66,10 @@ class Bench:
         # Consumers
         self.p_tx_ready = 0.7
         self.p_tx_pop = 0.7
+        # The egress drives its row pop as a ready from a flop, high for the
+        # rows it has room for whether or not they are shown
+        self.tx_pop_is_ready = False
+        self.p_tx_two = 0.7
         self.p_regs_ready = 0.6
         self.p_np_ready = 0.6
         self.done_delay = (1, 20)
@@ -96,6 +100,7 @@ class Bench:
         self.taken = {"XP": 0, "LP": 0, "XN": 0, "LN": 0}
         self.enqueued_xn = []
         self.accepted_xn = []
+        self.rows_taken = 0
 
     def fail(self, text):
         if len(self.errors) < 20:
@@ -319,10 +324,16 @@ class Bench:
         # Consumers decide on registered outputs
         tx_valid = value(dut.oq_tx_row_valid) if not self.far_down else 0
         tx_pop = 0
-        if tx_valid & 1 and rng.random() < self.p_tx_pop:
-            tx_pop = 1
-            if tx_valid & 2 and rng.random() < 0.7:
-                tx_pop = 3
+        if self.tx_pop_is_ready:
+            if rng.random() < self.p_tx_pop:
+                tx_pop = 3 if rng.random() < self.p_tx_two else 1
+            tx_taken = tx_pop & tx_valid
+        else:
+            if tx_valid & 1 and rng.random() < self.p_tx_pop:
+                tx_pop = 1
+                if tx_valid & 2 and rng.random() < 0.7:
+                    tx_pop = 3
+            tx_taken = tx_pop
         regs_valid = value(dut.oq_regs_row_valid)
         regs_pop = 0
         if regs_valid & 1 and rng.random() < self.p_regs_ready:
@@ -375,9 +386,10 @@ class Bench:
         # Handshakes at the coming edge
         if value(dut.oq_tx_post_valid) and tx_ready:
             self.check_xp_header(value(dut.oq_tx_post_hdr))
-        if tx_pop:
+        if tx_taken:
+            self.rows_taken += bin(tx_taken).count("1")
             self.check_rows(self.xp_rows, "crossing", tx_valid, lanes(dut.oq_tx_row, 2),
-                            flags(dut.oq_tx_row_last), tx_pop,
+                            flags(dut.oq_tx_row_last), tx_taken,
                             value(dut.oq_tx_row_tlp_done), value(dut.oq_tx_row_tlp_bad))
         if value(dut.oq_regs_post_valid) and regs_ready:
             got = unpack(LOCAL_POST, value(dut.oq_regs_post))
@@ -687,4 +699,78 @@ async def test_np_offer_timing(dut):
         assert taken == sent, f"{taken} of {sent} requests taken"
         if p_ready == 1.0:
             assert cycles <= sent + 8, f"{sent} back-to-back requests took {cycles} cycles"
+    finish(bench)
+
+
+@cocotb.test()
+async def test_tx_pop_as_ready(dut):
+    """The egress's row pop as a ready: rows shown under it are taken, also into an empty FIFO
+    and at full rate, under backpressure, and across a far-side drop with the ready high."""
+    await reset(dut)
+    bench = Bench(dut, seed_of("tx_ready"))
+    bench.tx_pop_is_ready = True
+    bench.mix = {"XP": 6, "LP": 1, "XN": 1}
+    bench.p_bad = 0.0
+
+    # Ready held high into empty queues: the first row goes the cycle it is shown
+    bench.generate = False
+    bench.p_idle = 0.0
+    bench.p_tx_ready = bench.p_tx_pop = 1.0
+    tlp = bench.factory.posted(DEST_CROSS, length_dw=16, offset=0)
+    bench.factory.count += 1
+    tlp.index = bench.factory.count
+    bench.prepare(tlp)
+    bench.source.append(tlp)
+    for _ in range(6):
+        await bench.step()
+    assert bench.rows_taken == 1 and not bench.xp_rows, "row not taken as it was shown"
+
+    # Back to back at full rate: 64 aligned writes of 512 bytes, two rows a cycle
+    bench.p_slot1 = 0.0
+    bench.p_tx_two = 1.0
+    for _ in range(64):
+        tlp = bench.factory.posted(DEST_CROSS, length_dw=128, offset=0)
+        bench.factory.count += 1
+        tlp.index = bench.factory.count
+        bench.prepare(tlp)
+        bench.source.append(tlp)
+    start, rows_before = bench.cycle, bench.rows_taken
+    while bench.source or bench.open is not None:
+        await bench.step()
+    delivered = bench.cycle
+    while bench.xp_rows:
+        await bench.step()
+        assert bench.cycle - delivered <= 6, "rows piled up behind a ready held high"
+    rows = bench.rows_taken - rows_before
+    dut._log.info("full rate: %d rows delivered in %d cycles, the last taken %d cycles later",
+                  rows, delivered - start, bench.cycle - delivered)
+    assert rows == 64 * 8, f"{rows} rows taken"
+    await bench.drain()
+
+    # Backpressure, then a far-side drop with the ready high and rows queued
+    bench.generate = True
+    bench.p_idle = 0.15
+    bench.p_slot1 = 0.5
+    bench.p_tx_ready = bench.p_tx_pop = 0.4
+    bench.p_tx_two = 0.5
+    await bench.run(800)
+    bench.p_tx_pop = 0.0
+    await bench.run(100)
+    bench.generate = False
+    bench.source.clear()
+    bench.p_tx_ready = bench.p_tx_pop = 1.0
+    bench.far_down = 1
+    for _ in range(600):
+        await bench.step()
+        if bench.open is None and value(dut.oq_err_flush_done):
+            break
+    assert value(dut.oq_err_flush_done), "flush did not finish"
+    bench.xp_flushed += len(bench.xp_hdr)
+    bench.seq_counter -= len(bench.xp_hdr)
+    bench.xp_hdr.clear()
+    bench.xp_rows.clear()
+    bench.far_down = 0
+    bench.generate = True
+    await bench.run(600)
+    await bench.drain()
     finish(bench)
