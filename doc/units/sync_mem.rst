@@ -69,11 +69,14 @@ whether all 16 bytes are written, so the arbiter starts from flops.
 Ports
 -----
 
-The posted port (``edy_sync_post_port``) takes one row per cycle from the FIFO head into an input
-register, and from there into a two-row buffer (``edy_sync_queue2``, whose front entry sits in its
-own register so that the bank requests leave flops). The input register keeps the FIFO head away
-from the byte-enable logic. It takes a row whenever it is empty or can pass its row on, so rows
-still move at one per cycle, and a row reaches the buffer one cycle after it was popped. The port
+The posted port (``edy_sync_post_port``) takes a row from the FIFO head into an input register,
+and from there into a two-row buffer (``edy_sync_queue2``, whose front entry sits in its own
+register so that the bank requests leave flops). The input register keeps the FIFO head away from
+the byte-enable logic. The pop of a row leaves a flop in the cycle after the row was taken, while
+the FIFO still shows the row, so the port takes nothing in that cycle and takes at most one row
+every two cycles. A pop that followed the FIFO's valid within the cycle closed a loop through the
+ordering queue, the split and the port that did not fit the clock. A row reaches the buffer in the
+cycle its pop is out. The port
 works out the byte enables of the row between the two: the first dword of the write uses First DW
 BE, the last one Last DW BE, and dwords outside the write are off. Each word of the front row with
 an enabled byte is offered to its bank, as a full write when all 16 bytes are on and as a partial
@@ -94,7 +97,7 @@ Port of edy_sync_mem    Direction  Meaning (one of each per side)
 ``split_sync_post``     in         the write's header (``local_post_t``)
 ``split_sync_row``      in         the row, in address-aligned format
 ``split_sync_last``     in         the row is the last of its write
-``sync_split_pop``      out        the row is taken
+``sync_split_pop``      out        the row shown is taken, from a flop
 ``sync_split_done``     out        a write was performed (its last bank write was granted)
 ``lcq_sync_valid``      in         an access from the local completer (``sync_np_t``)
 ``lcq_sync_access``     in         the access
@@ -108,9 +111,12 @@ Local writes in order
 
 The local posted FIFO head serves the register file and the memory, and
 ``edy_local_post_split`` gives each head to one of them by its destination. The register file
-is held off while a write taken by the memory has not been reported performed. Both report a
-write in the cycle after they finish it, so the two reports never meet in one cycle and the
-ordering queue's performed count (``regs_oq_post_done``) rises in arrival order.
+is held off while a write taken by the memory has not been reported performed. Both pop from
+flops, one cycle after they decide, and the split takes the last flag of the row that the
+memory pops from a flop of its own, so the readies toward the ordering queue come from flops. The
+register file reports a write with its pop and the memory in the cycle after its last grant, so
+the two reports never meet in one cycle and the ordering queue's performed count
+(``regs_oq_post_done``) rises in arrival order.
 
 A local read or AtomicOp leaves the ordering queue only when the performed count has reached its
 stamp (rule P7). For example, host A posts a partial write to a word that waits behind host B's

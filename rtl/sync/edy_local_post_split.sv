@@ -61,7 +61,21 @@ module edy_local_post_split
   assign split_sync_post = oq_split_post;
   assign split_sync_row = oq_split_row[0];
   assign split_sync_last = oq_split_row_last[0];
-  assign sync_take_last = sync_split_pop && oq_split_row_last[0];
+
+  // The memory's pop leaves its flop a cycle after it took the row, while the
+  // FIFO still shows that row, so the row's last flag is taken from a flop of
+  // ours as well and no path runs from the FIFO through us back to it
+  logic row_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_last_q <= 1'b0;
+    end else begin
+      row_last_q <= oq_split_row_last[0];
+    end
+  end
+
+  assign sync_take_last = sync_split_pop && row_last_q;
 
   // Only the owner of the head pops it
   assign split_oq_post_ready = regs_split_post_ready || sync_take_last;

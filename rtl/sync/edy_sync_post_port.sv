@@ -1,9 +1,10 @@
 // Posted port of one side. Rows of a local write are taken from the local
-// posted FIFO head one per cycle into an input register, then into a two-row
-// buffer with the byte enables worked out from the header, and each word of
-// the front row is offered to its bank until granted. A write counts as
-// performed once the last bank write of its last row is granted, and we
-// report it in the following cycle.
+// posted FIFO head into an input register, then into a two-row buffer with
+// the byte enables worked out from the header, and each word of the front
+// row is offered to its bank until granted. The pop of a row leaves a flop in
+// the cycle after we take the row, so we take at most one row every two
+// cycles. A write counts as performed once the last bank write of its last
+// row is granted, and we report it in the following cycle.
 module edy_sync_post_port
   import edy_pkg::*;
   import edy_sync_pkg::*;
@@ -72,10 +73,24 @@ module edy_sync_post_port
 
   // Input register
   // The row is loaded whenever the register can take one and qualified by
-  // in_valid_q, so the late FIFO valid drives no data enables.
+  // in_valid_q, so the late FIFO valid drives no data enables. The pop is
+  // registered, because a pop that followed the FIFO's valid within the cycle
+  // closed a loop through the ordering queue and the split. The FIFO still
+  // shows the row while its pop is out, so we take nothing in that cycle.
+  logic pop_q;
+
   assign in_ready = !in_valid_q || !buffer_full;
-  assign take = split_sync_valid && in_ready;
-  assign sync_split_pop = take;
+  assign take = split_sync_valid && in_ready && !pop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pop_q <= 1'b0;
+    end else begin
+      pop_q <= take;
+    end
+  end
+
+  assign sync_split_pop = pop_q;
 
   always_comb begin
     in_next.base_row = SYNC_ROW_W'(hdr.addr[SYNC_ADDR_W-1:6]);
@@ -92,7 +107,7 @@ module edy_sync_post_port
     if (!rst_n) begin
       in_valid_q <= 1'b0;
     end else if (in_ready) begin
-      in_valid_q <= split_sync_valid;
+      in_valid_q <= take;
     end
   end
 

@@ -57,6 +57,8 @@ class SyncBench:
         self.row_prob = 1.0
         self.np_prob = 1.0
         self.post_drive = [False, False]
+        # A row once shown stays shown until it is popped, as in the FIFO
+        self.post_shown = [False, False]
         self.np_drive = [False, False]
         self.regs_prob = 1.0
         self.regs_done_next = [False, False]
@@ -89,8 +91,9 @@ class SyncBench:
                 else:
                     post = pack_post(write.addr, write.length, write.first_be, write.last_be)
                 head_post |= post << (side * POST_W)
-                if self.rng.random() < self.row_prob:
+                if self.post_shown[side] or self.rng.random() < self.row_prob:
                     self.post_drive[side] = True
+                    self.post_shown[side] = True
                     for slot in range(2):
                         if index + slot < len(rows) and (slot == 0 or self.rng.random() < 0.5):
                             head_row_valid |= 1 << (2 * side + slot)
@@ -177,6 +180,8 @@ class SyncBench:
         np_ready = int(dut.np_ready.value)
         for side in range(2):
             popped = row_pop >> (2 * side) & 1
+            if popped:
+                self.post_shown[side] = False
             if row_pop >> (2 * side + 1) & 1:
                 self.errors.append(f"cycle {now}: side {side} second row popped")
             if popped and not self.post_drive[side]:
@@ -204,8 +209,9 @@ class SyncBench:
                     position = row * ROW_BYTES + offset - start
                     row_enables.append(0 <= position < len(enables) and enables[position])
                 last = index == len(rows) - 1
-                # A row passes the port's input register, so it is offered two cycles after its pop
-                self.post_buffer[side].append(PostRow(row, value, row_enables, last, now + 2))
+                # The port takes a row into its input register a cycle before its pop leaves,
+                # so the row is offered in the cycle after its pop
+                self.post_buffer[side].append(PostRow(row, value, row_enables, last, now + 1))
                 if bool(head_ready >> side & 1) != last:
                     self.errors.append(f"cycle {now}: side {side} header pop {head_ready >> side & 1}, last {last}")
                 if last:
@@ -313,6 +319,7 @@ class SyncBench:
                           self.np_expect):
                 queue[side].clear()
             self.post_index[side] = 0
+            self.post_shown[side] = False
         self.done_count = [0, 0]
         self.taken_writes = [0, 0]
         self.regs_done_next = [False, False]
@@ -574,6 +581,8 @@ async def test_reset_in_traffic(dut):
         bench.access(1, Access(0, 0xF))
         await bench.step(now=True)
         assert not bench.np_queue[0] and not bench.np_queue[1], "access in the first cycle refused"
+        # The posted port's pop leaves its flop in the cycle after it took the row
+        await bench.step()
         assert not bench.post_queue[0] and not bench.post_queue[1], "row in the first cycle refused"
         await bench.drain()
         read_back(bench, 1, [1, 2])
