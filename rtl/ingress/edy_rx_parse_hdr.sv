@@ -152,8 +152,18 @@ module edy_rx_parse_hdr
   end
 
   // Header checks
+  // The enabled bytes run without a gap from the first to the last dword,
+  // except in a request of one dword or a quadword-aligned one of two
+  logic be_gap;
+
+  assign be_gap = !((len_dw == DW2) && !hdr.addr[2]) &&
+      !((hdr.first_be == 4'b1111 || hdr.first_be == 4'b1110 || hdr.first_be == 4'b1100 ||
+         hdr.first_be == 4'b1000) &&
+        (hdr.last_be == 4'b1111 || hdr.last_be == 4'b0111 || hdr.last_be == 4'b0011 ||
+         hdr.last_be == 4'b0001));
   assign be_bad = is_mem && ((len_dw == DW1) ? (hdr.last_be != 4'd0)
-                                                   : (hdr.first_be == 4'd0 || hdr.last_be == 4'd0));
+                                                   : (hdr.first_be == 4'd0 || hdr.last_be == 4'd0 ||
+                                                      be_gap));
 
   assign payload_bad = hdr.fmt[1] && (len_dw > max_payload_dw);
 

@@ -82,6 +82,10 @@ def check_header(hdr, bar, max_payload):
             bad |= hdr["last_be"] != 0
         else:
             bad |= hdr["first_be"] == 0 or hdr["last_be"] == 0
+            if not (len_dw == 2 and not addr & 4):
+                # no gap from the first enabled byte to the last
+                bad |= hdr["first_be"] not in (0b1111, 0b1110, 0b1100, 0b1000)
+                bad |= hdr["last_be"] not in (0b1111, 0b0111, 0b0011, 0b0001)
     if fmt in (2, 3, 6, 7) and len_dw * 4 > (128 << min(max_payload, 5)):
         bad = True
     if kind in (KIND_FETCHADD, KIND_SWAP) and len_dw not in (1, 2):

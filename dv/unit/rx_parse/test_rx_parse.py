@@ -358,6 +358,12 @@ async def test_header_checks(dut):
     st.tlp(stim.build(stim.header(2, 0x02, 1, 0x100, 0xF, 0), rng))
     st.tlp(stim.build(stim.header(3, 0x1B, 2, 0x1_0000_0100, 0xF, 0xF), rng))
     st.tlp(stim.build(stim.header(0, 0x0B, 0, 0), rng))
+    # Byte enables with a gap: malformed beyond a quadword-aligned pair, legal within one
+    st.tlp(stim.build(stim.mem_read(rng, 0x1FC, 33, first_be=0x3, last_be=0x1), rng), seg=0)
+    st.tlp(stim.build(stim.mem_write(rng, 0x2000, 3, first_be=0xF, last_be=0x4), rng), seg=1)
+    st.tlp(stim.build(stim.mem_write(rng, 0x2004, 2, first_be=0x5, last_be=0xF), rng), seg=0)
+    st.tlp(stim.build(stim.mem_read(rng, 0x2008, 2, first_be=0x5, last_be=0xA), rng), seg=1)
+    st.tlp(stim.build(stim.mem_read(rng, 0x200C, 5, first_be=0xC, last_be=0x3), rng), seg=0)
     await run_stream(dut, st.beats, max_payload=2)
 
 
