@@ -68,7 +68,9 @@ These checks are final when the header is decoded. A failure sets ``info.bad`` w
        or a message with routing 110 or 111
    * - Byte enables
      - MWr, MRd
-     - length 1 with a non-zero last BE, or length over 1 with a zero first or last BE
+     - length 1 with a non-zero last BE, length over 1 with a zero first or last BE, or a gap
+       between the enabled bytes (a first BE other than 1111, 1110, 1100 or 1000, or a last BE
+       other than 1111, 0111, 0011 or 0001), except in a quadword-aligned request of two dwords
    * - Max payload
      - every TLP with data
      - length times four exceeds ``128 << cfg_rxp_max_payload`` bytes (codes above 5 count as 4 KiB)
