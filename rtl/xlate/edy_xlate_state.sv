@@ -340,12 +340,18 @@ module edy_xlate_state
     endcase
   end
 
+  // The lookup entries are ORed as a balanced tree, leaves at N_LUT and up
+  lut_entry_t [2*N_LUT-1:1] lut_or;
+
   always_comb begin
-    read_entry = '0;
     for (int unsigned i = 0; i < N_LUT; i++) begin
-      read_entry |= lut_view(lut_fields_q[i], lut_lo_written_q[i], lut_hi_written_q[i]) &
+      lut_or[N_LUT+i] = lut_view(lut_fields_q[i], lut_lo_written_q[i], lut_hi_written_q[i]) &
           {$bits(lut_entry_t){lut_read_hot[i]}};
     end
+    for (int unsigned n = N_LUT - 1; n >= 1; n--) begin
+      lut_or[n] = lut_or[2*n] | lut_or[2*n+1];
+    end
+    read_entry = lut_or[1];
     rid_pair = '0;
     for (int unsigned i = 0; i < RID_PAIRS; i++) begin
       rid_pair |= {rid_dword(rid_q[2*i+1]), rid_dword(rid_q[2*i])} & {REG_DATA_W{rid_read_hot[i]}};
