@@ -210,36 +210,37 @@ far side is down can repeat, but every one of those writes is flushed, and the e
 Timing
 ------
 
-Synthesis of ``edy_ord_queue`` alone (``make synth SYNTH_TOP=edy_ord_queue``, slow corner,
-1.876 ns) gives 201,373 cells, of which 47,561 are registers, and 32 RAM macros. The layout
-estimate meets the clock with 1 ps to spare. With ideal clocks and before repair, 321 endpoints
-miss it, the worst by 381 ps, and the total negative slack is 12.7 ns. The same flow on the RTL
-before the late pops and registered numbers gave -409 ps with 148 failing endpoints and -27.9 ns.
-Runs of nearly the same logic differ by up to about 300 ps in these figures, because the worst
-paths are nets with tens of loads that nothing buffers before repair. The runs of the steps
-between the two ranged from -174 ps to -561 ps.
-
-The unit constraints give every port 30% of the period, as for the controller ports, but the
-inputs on most failing input paths (translation's slots, the ready signals of the request path and
-the local completer, the far-down flag) are driven from flops of the neighbouring units, so those
-paths have about 400 ps more in the whole design. The worst paths of the last run are the
-following.
+Every port of the unit has a budget in the synthesis constraints, by the form of its interface
+(the synthesis notes, section Port budgets). We synthesized the unit alone with those budgets
+(``make synth SYNTH_TOP=edy_ord_queue``, slow corner, 1.876 ns, ideal clocks, before repair), on
+the RTL before the changes below and four times while they went in, all with the same
+constraints. The table gives the first run and the last.
 
 .. list-table::
    :header-rows: 1
 
-   * - Endpoint
-     - Slack
-     - Path
-   * - local posted row buffer, RAM address, row select and enable
-     - -381 ps to -259 ps
-     - write pointer, bank write decision with its large fan-out, address select
-   * - registered numbers (``seq_next_q``)
-     - -119 ps
-     - low byte of the counter, look-ahead adders, pick
-   * - pick index (``pick_hot_q``), steering registers
-     - -36 ps to -23 ps
-     - translation's slots, a unit input
+   * - Run
+     - Cells
+     - Registers
+     - Worst slack
+     - Total negative slack
+     - Ports that miss
+   * - before
+     - 201,750
+     - 47,561
+     - -354 ps
+     - -531.4 ns
+     - 12
+   * - after
+     - 203,760
+     - 47,583
+     - -169 ps
+     - -87.8 ns
+     - 3
+
+Runs of nearly the same logic differ by 100 to 300 ps in these figures, because the worst paths
+are nets with tens of loads that nothing buffers before repair. The RAM macros are the same 32 in
+both runs.
 
 The worst path classes of the earlier runs had structural causes, which the RTL now avoids.
 
@@ -279,102 +280,76 @@ The worst path classes of the earlier runs had structural causes, which the RTL 
 Paths between units
 ~~~~~~~~~~~~~~~~~~~
 
-A unit is signed off against port budgets of 30% of the period, so a path that runs through
-logic of two units is covered by neither. Between this unit and the far egress every signal now
-leaves a flop of ours or enters one, except the three kept paths below. A signal that leaves a
-flop passes only selects and gates whose inputs are flops as well, and a signal that enters a flop
-passes at most the flush select. The slack of a whole path is the sum of the two ports' slacks
-less 700 ps, which is the part of the period that the two 563 ps budgets leave to the units, with
-the 50 ps of uncertainty counted once. Across three units it is the sum less 1,400 ps. The port
-slacks come from ``make synth SYNTH_TOP=edy_ord_queue``, ``SYNTH_TOP=edy_tx_arb`` and
-``SYNTH_TOP=edy_err``, reported per port with ideal clocks and before repair. No synthesis of the
-units together was run.
+Every signal toward a neighbour leaves one of our flops, apart from the crossing head's valid and
+the two row streams. The inputs come from flops of their drivers, apart from the request path's
+and the local completer's readies and the atomic engine's number take, which are splits.
 
 .. list-table::
    :header-rows: 1
 
-   * - Signal
+   * - Signals
+     - Form
      - Our side
-     - Slack here
-     - Slack at the egress
-     - Path slack
+   * - ``oq_tx_post_hdr``, ``oq_trk_np``, ``oq_lcq_np``, ``oq_regs_post``, the ``_enq`` flags,
+       the credit returns, ``oq_err_flush_done``
+     - leave a flop
+     - head, steering and credit registers
+   * - ``oq_trk_np_valid``, ``oq_lcq_np_valid``, ``oq_regs_post_valid``
+     - leave a flop
+     - offer flops loaded with the head's next valid and stamp state
+   * - ``oq_trk_inflight_inc``, ``oq_trk_inflight_win``
+     - leave a flop
+     - registered in the steering stage
+   * - ``oq_seq_count``, ``oq_atm_seq``, ``oq_tx_seq_next``, ``oq_tx_seq_after``
+     - leave a flop
+     - registered numbers (section Sequence numbers)
    * - ``oq_tx_post_valid``
-     - head flops
-     - +1,012 ps
-     - +769 ps
-     - +1,081 ps
-   * - ``oq_tx_post_hdr``
-     - head register
-     - +1,156 ps
-     - +315 ps
-     - +771 ps
-   * - ``oq_tx_row_valid``
-     - output FIFO count, picked by the late pop copy
-     - +603 ps
-     - -29 ps
-     - -126 ps
-   * - ``oq_tx_row``
-     - output FIFO, picked by the late pop
-     - +150 ps
-     - +1,024 ps
-     - +474 ps
-   * - ``oq_tx_row_last``
-     - output FIFO side bits, picked by the late pop copy
-     - +594 ps
-     - +113 ps
-     - +7 ps
-   * - ``oq_tx_row_tlp_done``
-     - end count, picked by the late end pop copy
-     - +844 ps
-     - -17 ps
-     - +127 ps
-   * - ``oq_tx_row_tlp_bad``
-     - end queue, picked by the late end pop copy
-     - +663 ps
-     - -39 ps
-     - -77 ps
-   * - ``oq_tx_row_next_bad``
-     - end queue, picked by the late end pop copy
-     - +663 ps
-     - +943 ps
-     - +906 ps
-   * - ``oq_tx_seq_next``, ``oq_tx_seq_after``
-     - registered numbers, picked by the registered header count
-     - +765 ps
-     - +1,081 ps
-     - +1,146 ps or more
-   * - ``tx_oq_row_pop``
-     - enters the late pop registers through the flush select
-     - +920 ps
-     - -23 ps
-     - +198 ps
+     - split
+     - offer flop gated by the flush
+   * - ``oq_tx_row``, ``oq_tx_row_valid``, ``oq_tx_row_last``, ``oq_regs_row``,
+       ``oq_regs_row_valid``, ``oq_regs_row_last``
+     - split
+     - output FIFO read select and the late pop select
+   * - ``oq_tx_row_tlp_done``, ``oq_tx_row_tlp_bad``, ``oq_tx_row_next_bad``
+     - split
+     - a select among registered end flags by the late end pop count
+   * - ``xl_oq_slot``, ``xl_oq_steer``, ``tx_oq_post_ready``, ``tx_oq_row_pop``,
+       ``regs_oq_post_ready``, ``regs_oq_row_pop``, ``regs_oq_post_done``, ``err_oq_far_down``,
+       ``trk_oq_age_tick``
+     - driven from flops
+     - steering, head takes, late pop registers
+   * - ``trk_oq_np_ready``, ``lcq_oq_np_ready``, ``atm_oq_seq_take``
+     - split
+     - head takes, number picks
 
-Two of these paths miss. ``oq_tx_row_valid`` and ``oq_tx_row_tlp_bad`` reach our ports 600 to
-660 ps after the clock, through about eight small gates of the late pop selects and the end queue
-read, and the egress takes more than its 563 ps input budget to its credit take. The kept paths are the following.
+The changes that brought the unit's ports to these forms are the following.
 
-.. list-table::
-   :header-rows: 1
+* Translation decodes the queue, class, credits and row counts of each header (``xl_oq_steer``),
+  so steering starts from flops. ``xl_oq_slot`` missed by 54 ps before.
+* The register file and the memory's posted port pop from flops, and the split takes the
+  memory's last flag from a flop (the register file description, section Writes). The loop from
+  our local row outputs through the split and the register file back to our head take missed by
+  up to 1.4 ns in the register file before.
+* The consumer's row pop is a ready, so the egress drives it from a flop.
+* The non-posted and local posted offers, the in-flight counts and the numbers leave flops
+  (-102 ps to -235 ps before).
+* The end flags toward the egress are registered from the next read position and the entries as
+  the pushes leave them, so the outputs only select among flops (-29 ps before).
+* A header leaving the queue has its stamp checked on the queue's data, and the egress's take
+  only picks the result.
 
-   * - Path
-     - Why it stays
-     - Path slack
-   * - ``tx_oq_post_ready`` into the head take and the head register enables
-     - the egress drives it from its head count flop and the down flag through two gates, and a
-       registered take would cost a cycle of header latency
-     - +251 ps
-   * - error unit's down flag through ``oq_tx_row_valid`` into the egress
-     - the flush must hide the offer in the cycle the side goes down
-     - +242 ps
-   * - error unit's down flag through ``oq_tx_post_valid`` into the egress
-     - the same
-     - +989 ps
-
-The crossings toward the request path, the local completer and the local posted split were not
-measured on their other side. Their pops and readies enter this unit's late pop registers or pass
-a few gates before the head registers (``trk_oq_np_ready`` +308 ps, ``lcq_oq_np_ready`` +585 ps,
-``regs_oq_post_ready`` +834 ps, ``atm_oq_seq_take`` +492 ps at this unit's inputs), and the
-requests, rows and numbers toward them leave flops.
+Some ports still miss, and which ones changes from run to run. We ran the unit four times while
+the changes went in, with the same port forms in all four. The row outputs come from the output
+FIFO of ``edy_bank_queue`` through its read select and the late pop select. ``oq_tx_row`` missed
+by 169 to 229 ps in every run (285 ps before), ``oq_tx_row_last`` by 70 ps in two runs, and
+``oq_regs_row`` by 26 to 52 ps in two (80 ps before). The egress copies every row it takes into
+flops of its fetch buffer, so the row data is close to a signal that enters a flop there.
+``xl_oq_slot`` met its budget in two runs and missed by 104 and 199 ps in the others, each time
+on a different path from a header's valid (the open TLP's row count, the sequence counter's
+carry). ``regs_oq_post_ready`` missed by 66 ps in the last run, because the split between the
+register file and this unit is still timed as logic on both sides. The flush from the error unit
+passes our offer gate into the egress, so ``err_oq_far_down`` and ``oq_tx_post_valid`` share one
+budget, and they missed by 4 ps in one run. The table above gives the last run.
 
 Primitives
 ----------

@@ -160,7 +160,9 @@ Verification
 
 ``make -C dv/unit/regs`` runs cocotb tests of the register file with both error units, the
 doorbell unit and simple stand-ins for translation and the tracker on Verilator, with the bound
-checkers active. The doorbell tests compare register reads with a model written from the
+checkers active. The testbench's local FIFO applies each pop at the clock edge after the pop
+leaves the register file, as the ordering queue does, and the bound checker asserts that a pop is
+never followed by another in the next cycle. The doorbell tests compare register reads with a model written from the
 interface specification, and a scoreboard per side checks every MSI-X request: it must follow a
 ring, unmask or error of its vector, must not start before the sent count reaches the stamps it
 covers, must be the lowest vector that is surely due, and every raise must be followed by a
@@ -197,20 +199,25 @@ random_start                   reset from a random state under four seeds
 Timing
 ------
 
-Each unit was synthesized alone (``make synth SYNTH_TOP=...``) at the ASAP7 slow corner with the
-block's constraints, where every input and output port keeps 30% of the period for the logic
-outside. The worst path of the doorbell unit runs from its register bus into the read data flops,
-that of the register file from the local FIFO's valid into its ready, and that of the error unit
-from its register bus into the read data flops. Inside the block the buses come straight from
-flops, so the real margin is larger.
+Each unit was synthesized alone (``make synth SYNTH_TOP=...``, ASAP7 slow corner, ideal clocks,
+before repair) with the port budgets of the synthesis constraints, once on the RTL before the
+changes of this section and once after. Before, the register file's pops followed the FIFO's
+outputs and the local completer's read valid within the cycle, a loop through the ordering queue
+and the split that missed by up to 1.4 ns. Now the pops, the request buses, the timeout passed on
+and the error unit's down flag leave flops.
 
-=============  =======  =========  ====================  ===================================
-Unit           Cells    Registers  Worst setup slack     Estimate with the layout
-=============  =======  =========  ====================  ===================================
-edy_doorbell   13,647   3,894      +18 ps                +61 ps
-edy_regfile    2,720    452        +128 ps               +52 ps
-edy_err        5,822    2,237      +60 ps                +8 ps
-=============  =======  =========  ====================  ===================================
+=============  ======  =======  =========  ===========  ===================
+Unit           Run     Cells    Registers  Worst slack  Ports that miss
+=============  ======  =======  =========  ===========  ===================
+edy_regfile    before  2,803    452        -1,437 ps    8
+edy_regfile    after   3,004    524        +44 ps       0
+edy_err        before  5,928    2,242      +64 ps       0
+edy_err        after   5,940    2,243      +34 ps       0
+=============  ======  =======  =========  ===========  ===================
+
+The error unit met its budgets before as well, and its two runs differ by the spread between runs.
+The doorbell unit did not change and was not run again. With every port at 30% of the period it
+met the clock by 18 ps.
 
 ``make -C dv/unit/regs_header`` compiles ``sw/edy_ntb_regs.h`` with gcc and compares every value
 it defines with the RTL packages.

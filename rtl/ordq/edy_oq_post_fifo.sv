@@ -258,7 +258,12 @@ module edy_oq_post_fifo
 
   // The read position is kept one-hot as well, so the heads are AND-OR
   // selects of the entries with no pointer decode in front
-  logic [HDR_DEPTH-1:0] end_read_hot_q;
+  logic [HDR_DEPTH-1:0]   end_read_hot_q;
+  logic [HDR_DEPTH-1:0]   end_read_hot_next;
+  logic [HDR_DEPTH-1:0]   end_bad_next;
+  logic [END_COUNT_W-1:0] end_count_next;
+  logic [3:0]             end_bad_ahead;
+  logic [3:0]             end_count_above;
 
   always_comb begin
     end_head = '0;
@@ -308,29 +313,52 @@ module edy_oq_post_fifo
       end else if (fifo_end_push != 2'b00) begin
         end_write_hot_q <= end_write_hot_next;
       end
-      if (end_pop == 2'b11) begin
-        end_read_hot_q <= {end_read_hot_q[HDR_DEPTH-3:0], end_read_hot_q[HDR_DEPTH-1-:2]};
-      end else if (end_pop != 2'b00) begin
-        end_read_hot_q <= {end_read_hot_q[HDR_DEPTH-2:0], end_read_hot_q[HDR_DEPTH-1]};
-      end
-      end_count_q <= end_count_after[end_pop_count][end_push_count];
+      end_read_hot_q <= end_read_hot_next;
+      end_count_q <= end_count_next;
     end
   end
 
   // Front end state after the late pops. The head is the entry after the
-  // ends popped in the cycle before.
-  logic [3:0] end_bad_ahead;
-  logic [3:0] end_count_above;
+  // ends popped in the cycle before. The flags of the four entries from the
+  // read position on, and whether the count reaches past each, are
+  // registered from the next read position, the entries as this cycle's
+  // pushes leave them and the next count, so the end outputs only select
+  // among flops.
 
   always_comb begin
-    end_bad_ahead = '0;
+    if (end_pop == 2'b11) begin
+      end_read_hot_next = {end_read_hot_q[HDR_DEPTH-3:0], end_read_hot_q[HDR_DEPTH-1-:2]};
+    end else if (end_pop != 2'b00) begin
+      end_read_hot_next = {end_read_hot_q[HDR_DEPTH-2:0], end_read_hot_q[HDR_DEPTH-1]};
+    end else begin
+      end_read_hot_next = end_read_hot_q;
+    end
     for (int e = 0; e < HDR_DEPTH; e++) begin
-      for (int k = 0; k < 4; k++) begin
-        end_bad_ahead[k] |= end_mem[(e+k)%HDR_DEPTH].bad && end_read_hot_q[e];
+      if (fifo_end_push[1] && end_write_hot_next[e]) begin
+        end_bad_next[e] = fifo_end_bad[1];
+      end else if (fifo_end_push[0] && end_write_hot_q[e]) begin
+        end_bad_next[e] = fifo_end_bad[0];
+      end else begin
+        end_bad_next[e] = end_mem[e].bad;
       end
     end
-    for (int k = 0; k < 4; k++) begin
-      end_count_above[k] = end_count_q > END_COUNT_W'(k);
+    end_count_next = end_count_after[end_pop_count][end_push_count];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_bad_ahead   <= '0;
+      end_count_above <= '0;
+    end else begin
+      for (int k = 0; k < 4; k++) begin
+        logic bad;
+        bad = 1'b0;
+        for (int e = 0; e < HDR_DEPTH; e++) begin
+          bad |= end_bad_next[(e+k)%HDR_DEPTH] && end_read_hot_next[e];
+        end
+        end_bad_ahead[k]   <= bad;
+        end_count_above[k] <= end_count_next > END_COUNT_W'(k);
+      end
     end
   end
 

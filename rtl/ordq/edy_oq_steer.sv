@@ -187,7 +187,9 @@ module edy_oq_steer
       step[s].row[1] = xl_oq_slot[s].row[1];
       step[s].cross_rows = steer.cross_post;
       step[s].local_rows = steer.local_post;
-      step[s].cross_hdr = xl_oq_slot[s].hdr_valid && steer.cross_post;
+      // A header's own steering, not the context mux, since the count of
+      // crossing starts feeds the number picks
+      step[s].cross_hdr = xl_oq_slot[s].hdr_valid && xl_oq_steer[s].cross_post;
       step[s].cross_end = slot_eop[s] && steer.cross_post;
       step[s].local_hdr = good_end && steer.local_post;
       step[s].local_end = step[s].local_hdr;
@@ -323,6 +325,39 @@ module edy_oq_steer
     end
   end
 
+  // Rows still allowed after this cycle, worked out for a fresh header and
+  // for the open TLP apart, so the late header valid only picks the result
+  logic [N_SLOT-1:0][ROWS_W-1:0] rows_next;
+
+  function automatic logic [1:0] taken_rows(input logic [1:0] left, input logic [1:0] rows_in);
+    if (!left[0]) return 2'd0;
+    if (!left[1] && rows_in == 2'b11) return 2'd1;
+    return 2'(rows_in[0]) + 2'(rows_in[1]);
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < N_SLOT; s++) begin
+      logic [ROWS_W-1:0] fresh_rows;
+      logic [ROWS_W-1:0] open_rows;
+      logic [       1:0] open_left;
+      logic [       1:0] open_in;
+      fresh_rows = xl_oq_steer[s].rows -
+          ROWS_W'(taken_rows(xl_oq_steer[s].rows_beyond[1:0], xl_oq_slot[s].row_valid));
+      open_rows = '0;
+      open_left = '0;
+      open_in = '0;
+      if (s == 0) begin
+        for (int k = 0; k < 2; k++) begin
+          open_left[k] = (open_ctx_q.steer.rows > ROWS_W'(k));
+        end
+        open_in = (open_valid_q && (xl_oq_slot[s].row_valid != '0 || xl_oq_slot[s].eop)) ?
+            xl_oq_slot[s].row_valid : 2'b00;
+        open_rows = open_ctx_q.steer.rows - ROWS_W'(taken_rows(open_left, open_in));
+      end
+      rows_next[s] = xl_oq_slot[s].hdr_valid ? fresh_rows : open_rows;
+    end
+  end
+
   // Context after this cycle
   // Rows past the count are not counted as seen, and the seen count stops at
   // two since only the first two rows carry operand bytes.
@@ -340,7 +375,7 @@ module edy_oq_steer
       end
       seen = 3'(ctx[s].rows_seen) + 3'(rows_taken[s]);
       ctx_next[s] = ctx[s];
-      ctx_next[s].steer.rows = ctx[s].steer.rows - ROWS_W'(rows_taken[s]);
+      ctx_next[s].steer.rows = rows_next[s];
       ctx_next[s].rows_seen = (seen > 3'd2) ? 2'd2 : seen[1:0];
       if (step[s].row_push == 2'b11) begin
         ctx_next[s].rows_pushed = pushed_two[s];
