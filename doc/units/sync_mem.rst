@@ -285,6 +285,12 @@ FetchAdds to one word, one port                 400 in 801 cycles, 2.00 per Fetc
 FetchAdds to one word, both sides               600 in 1201 cycles, 2.00 per FetchAdd
 ==============================================  ==================================
 
+With the port budgets of the synthesis constraints (the synthesis notes, section Port budgets),
+the memory missed on its posted ports before their pops were registered: the path from
+``split_sync_valid`` to ``sync_split_pop`` ran through the unit and missed by 1,014 ps. With the
+registered pop every port of the memory meets its budget, and the worst internal path (-281 ps)
+runs from a bank's write stage into the address of its RAM.
+
 Synthesis of each unit alone at the default size (``make synth SYNTH_TOP=...``), with the
 controller port delays of the block's constraints on the unit's ports:
 
