@@ -183,8 +183,8 @@ open across beats, and it always continues in slot 0, so one held event is enoug
 Timing
 ------
 
-Every output of the unit leaves a flop: the slots, the steering, the read data and the events,
-which the error unit takes into flops. Unit synthesis with the port budgets of the synthesis
+The slots, the steering and the read data leave flops, and the events, which pass the pending
+event select, enter flops of the error unit. Unit synthesis with the port budgets of the synthesis
 constraints (``make synth SYNTH_TOP=edy_xlate``, slow corner, ideal clocks, before repair) gives the
 figures below, before and after the steering decode and the one-hot read selects. Every port meets
 its budget in both runs. The worst path of both runs goes from the parser's slots into the carry
