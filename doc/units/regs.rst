@@ -21,9 +21,12 @@ receive writes, each on its own bus.
 Writes
 ------
 
-Each side drains its local posted FIFO one TLP per cycle. We pop the rows of the head TLP, up to
-two per cycle, and take the header together with its last row. A register write then does one of
-the following:
+Each side drains its local posted FIFO through the local posted split, one TLP every two cycles.
+We decide from the FIFO's outputs which rows of the head TLP to pop, up to two, and take the
+header together with its last row. The pops leave flops in the next cycle, while the FIFO still
+shows the same TLP, so we decide nothing in that cycle. A pop that followed the FIFO's outputs
+within the cycle would close a loop through the ordering queue, the split and the register file,
+which does not fit the clock. A register write then does one of the following:
 
 * ``CPL_TIMEOUT`` is written here. The stored value reads back as written, and zero is passed to
   the tracker as one.
@@ -33,9 +36,9 @@ the following:
   the next cycle.
 * Translation offsets are ignored, because translation applied the write as it passed.
 
-Writes to the synchronization memory (``DEST_SYNC``) are popped and discarded. Every TLP taken
-from the FIFO pulses ``regs_oq_post_done`` one cycle later, in the same cycle as its bus write,
-so a later read from the same host always sees it. A read from the local completer goes out on
+Writes to the synchronization memory (``DEST_SYNC``) go to the memory through the split and never
+reach us. Every TLP we take pulses ``regs_oq_post_done`` in the cycle after the decision, in the
+same cycle as its pop and its bus write, so a later read from the same host always sees it. A read from the local completer goes out on
 every bus at once, so an error or doorbell write waits in the FIFO for a cycle without a read.
 
 Reads
@@ -43,11 +46,17 @@ Reads
 
 The local completer has no ready, so every read is taken. Reads go out on all four buses in the
 cycle after they arrive, the answers are merged with the register file's own registers, and the data
-returns on ``regs_lcq_rd_data`` three cycles after the request, in order. The error bus has request
-flops of its own, which take the read or the error write of the cycle, so the error unit's read
-decode does not start behind the fan-out of the shared read address into the translation tables. The
-bound checker asserts that at most one owner answers for each dword. ``CAPS`` is built from the
-parameters (``0x3508_0708`` in the default build).
+returns on ``regs_lcq_rd_data`` three cycles after the request, in order. The bound checker asserts
+that at most one owner answers for each dword. ``CAPS`` is built from the parameters
+(``0x3508_0708`` in the default build).
+
+Every bus leaves request flops of its own, so each port comes straight from a flop and each net
+carries the read decode of one owner only. The error and doorbell buses pick between the read and
+their write ahead of their flops. A read and a write never meet on one bus, because a write waits
+in the FIFO while a read is taken. The translation and tracker copies hold the same values as the
+register file's own read flops and are marked keep, so that synthesis does not join them. The
+completion timeout passed to the tracker has a flop of its own as well. It follows the register a
+cycle later, with one in place of zero.
 
 Error unit
 ----------
@@ -151,7 +160,9 @@ Verification
 
 ``make -C dv/unit/regs`` runs cocotb tests of the register file with both error units, the
 doorbell unit and simple stand-ins for translation and the tracker on Verilator, with the bound
-checkers active. The doorbell tests compare register reads with a model written from the
+checkers active. The testbench's local FIFO applies each pop at the clock edge after the pop
+leaves the register file, as the ordering queue does, and the bound checker asserts that a pop is
+never followed by another in the next cycle. The doorbell tests compare register reads with a model written from the
 interface specification, and a scoreboard per side checks every MSI-X request: it must follow a
 ring, unmask or error of its vector, must not start before the sent count reaches the stamps it
 covers, must be the lowest vector that is surely due, and every raise must be followed by a
@@ -188,20 +199,25 @@ random_start                   reset from a random state under four seeds
 Timing
 ------
 
-Each unit was synthesized alone (``make synth SYNTH_TOP=...``) at the ASAP7 slow corner with the
-block's constraints, where every input and output port keeps 30% of the period for the logic
-outside. The worst path of the doorbell unit runs from its register bus into the read data flops,
-that of the register file from the local FIFO's valid into its ready, and that of the error unit
-from its register bus into the read data flops. Inside the block the buses come straight from
-flops, so the real margin is larger.
+Each unit was synthesized alone (``make synth SYNTH_TOP=...``, ASAP7 slow corner, ideal clocks,
+before repair) with the port budgets of the synthesis constraints, once on the RTL before the
+changes of this section and once after. Before, the register file's pops followed the FIFO's
+outputs and the local completer's read valid within the cycle, a loop through the ordering queue
+and the split that missed by up to 1.4 ns. Now the pops, the request buses, the timeout passed on
+and the error unit's down flag leave flops.
 
-=============  =======  =========  ====================  ===================================
-Unit           Cells    Registers  Worst setup slack     Estimate with the layout
-=============  =======  =========  ====================  ===================================
-edy_doorbell   13,647   3,894      +18 ps                +61 ps
-edy_regfile    2,720    452        +128 ps               +52 ps
-edy_err        5,822    2,237      +60 ps                +8 ps
-=============  =======  =========  ====================  ===================================
+=============  ======  =======  =========  ===========  ===================
+Unit           Run     Cells    Registers  Worst slack  Ports that miss
+=============  ======  =======  =========  ===========  ===================
+edy_regfile    before  2,803    452        -1,437 ps    8
+edy_regfile    after   3,004    524        +44 ps       0
+edy_err        before  5,928    2,242      +64 ps       0
+edy_err        after   5,940    2,243      +34 ps       0
+=============  ======  =======  =========  ===========  ===================
+
+The error unit met its budgets before as well, and its two runs differ by the spread between runs.
+The doorbell unit did not change and was not run again. With every port at 30% of the period it
+met the clock by 18 ps.
 
 ``make -C dv/unit/regs_header`` compiles ``sw/edy_ntb_regs.h`` with gcc and compares every value
 it defines with the RTL packages.

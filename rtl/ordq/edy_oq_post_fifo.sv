@@ -143,11 +143,20 @@ module edy_oq_post_fifo
   // Head register and its stamp check
   assign head_load = hdr_queue_pop ? hdr_queue_rdata : fifo_hdr_wdata[0];
 
+  // The stamp check of a header leaving the queue reads the queue's data
+  // directly, so the consumer's take only picks its result
+  seq_t queue_stamp;
+  logic queue_met;
+
   if (CHECK_STAMP) begin : g_load_stamp
-    assign load_stamp = head_load[HDR_W-1-:SEQ_W];
+    assign load_stamp  = head_load[HDR_W-1-:SEQ_W];
+    assign queue_stamp = hdr_queue_rdata[HDR_W-1-:SEQ_W];
   end else begin : g_no_stamp
-    assign load_stamp = fifo_local_done;
+    assign load_stamp  = fifo_local_done;
+    assign queue_stamp = fifo_local_done;
   end
+
+  assign queue_met = stamp_met(fifo_local_done, queue_stamp);
 
   assign head_take = head_valid_q && (fifo_flush || (fifo_hdr_pop && head_ok_q));
   assign hdr_queue_pop = hdr_queue_valid && (!head_valid_q || head_take);
@@ -158,9 +167,7 @@ module edy_oq_post_fifo
       head_ok_q <= 1'b0;
     end else if (hdr_queue_pop || head_direct) begin
       head_valid_q <= 1'b1;
-      head_ok_q <= !CHECK_STAMP || (hdr_queue_pop ? stamp_met(
-          fifo_local_done, load_stamp
-      ) : fifo_hdr_met);
+      head_ok_q <= !CHECK_STAMP || (hdr_queue_pop ? queue_met : fifo_hdr_met);
     end else begin
       head_valid_q <= head_valid_q && !head_take;
       head_ok_q <= head_ok_q || stamp_met(fifo_local_done, head_stamp_q);
@@ -174,13 +181,31 @@ module edy_oq_post_fifo
     end
   end
 
-  assign fifo_hdr_valid = head_valid_q && head_ok_q && !fifo_flush;
+  // The offer leaves a flop of its own, loaded with the next head_valid_q
+  // and head_ok_q together. Only the flush, from the error unit's flop, is
+  // gated behind it.
+  logic offer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q <= 1'b0;
+    end else if (hdr_queue_pop || head_direct) begin
+      offer_q <= !CHECK_STAMP || (hdr_queue_pop ? queue_met : fifo_hdr_met);
+    end else begin
+      offer_q <= head_valid_q && !head_take &&
+          (head_ok_q || stamp_met(fifo_local_done, head_stamp_q));
+    end
+  end
+
+  assign fifo_hdr_valid = offer_q && !fifo_flush;
   assign fifo_hdr_rdata = head_data_q;
   assign fifo_hdr_flushed = head_valid_q && fifo_flush;
 
   // Row buffer. Each row's last flag is a side bit of its entry, so the flags
   // of the front rows come from the output flops with the rows.
-  assign row_pop = fifo_flush ? row_queue_valid : fifo_row_pop;
+  // The consumer's pop is a ready: it takes the rows shown under it, so it
+  // can leave the consumer's flop a cycle after its decision
+  assign row_pop = fifo_flush ? row_queue_valid : (fifo_row_pop & row_queue_valid);
 
   // verilator lint_off PINCONNECTEMPTY
   edy_bank_queue #(
@@ -233,7 +258,12 @@ module edy_oq_post_fifo
 
   // The read position is kept one-hot as well, so the heads are AND-OR
   // selects of the entries with no pointer decode in front
-  logic [HDR_DEPTH-1:0] end_read_hot_q;
+  logic [HDR_DEPTH-1:0]   end_read_hot_q;
+  logic [HDR_DEPTH-1:0]   end_read_hot_next;
+  logic [HDR_DEPTH-1:0]   end_bad_next;
+  logic [END_COUNT_W-1:0] end_count_next;
+  logic [3:0]             end_bad_ahead;
+  logic [3:0]             end_count_above;
 
   always_comb begin
     end_head = '0;
@@ -283,29 +313,52 @@ module edy_oq_post_fifo
       end else if (fifo_end_push != 2'b00) begin
         end_write_hot_q <= end_write_hot_next;
       end
-      if (end_pop == 2'b11) begin
-        end_read_hot_q <= {end_read_hot_q[HDR_DEPTH-3:0], end_read_hot_q[HDR_DEPTH-1-:2]};
-      end else if (end_pop != 2'b00) begin
-        end_read_hot_q <= {end_read_hot_q[HDR_DEPTH-2:0], end_read_hot_q[HDR_DEPTH-1]};
-      end
-      end_count_q <= end_count_after[end_pop_count][end_push_count];
+      end_read_hot_q <= end_read_hot_next;
+      end_count_q <= end_count_next;
     end
   end
 
   // Front end state after the late pops. The head is the entry after the
-  // ends popped in the cycle before.
-  logic [3:0] end_bad_ahead;
-  logic [3:0] end_count_above;
+  // ends popped in the cycle before. The flags of the four entries from the
+  // read position on, and whether the count reaches past each, are
+  // registered from the next read position, the entries as this cycle's
+  // pushes leave them and the next count, so the end outputs only select
+  // among flops.
 
   always_comb begin
-    end_bad_ahead = '0;
+    if (end_pop == 2'b11) begin
+      end_read_hot_next = {end_read_hot_q[HDR_DEPTH-3:0], end_read_hot_q[HDR_DEPTH-1-:2]};
+    end else if (end_pop != 2'b00) begin
+      end_read_hot_next = {end_read_hot_q[HDR_DEPTH-2:0], end_read_hot_q[HDR_DEPTH-1]};
+    end else begin
+      end_read_hot_next = end_read_hot_q;
+    end
     for (int e = 0; e < HDR_DEPTH; e++) begin
-      for (int k = 0; k < 4; k++) begin
-        end_bad_ahead[k] |= end_mem[(e+k)%HDR_DEPTH].bad && end_read_hot_q[e];
+      if (fifo_end_push[1] && end_write_hot_next[e]) begin
+        end_bad_next[e] = fifo_end_bad[1];
+      end else if (fifo_end_push[0] && end_write_hot_q[e]) begin
+        end_bad_next[e] = fifo_end_bad[0];
+      end else begin
+        end_bad_next[e] = end_mem[e].bad;
       end
     end
-    for (int k = 0; k < 4; k++) begin
-      end_count_above[k] = end_count_q > END_COUNT_W'(k);
+    end_count_next = end_count_after[end_pop_count][end_push_count];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_bad_ahead   <= '0;
+      end_count_above <= '0;
+    end else begin
+      for (int k = 0; k < 4; k++) begin
+        logic bad;
+        bad = 1'b0;
+        for (int e = 0; e < HDR_DEPTH; e++) begin
+          bad |= end_bad_next[(e+k)%HDR_DEPTH] && end_read_hot_next[e];
+        end
+        end_bad_ahead[k]   <= bad;
+        end_count_above[k] <= end_count_next > END_COUNT_W'(k);
+      end
     end
   end
 

@@ -9,14 +9,15 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from oq_fields import (
-    DEST_CROSS, LOCAL_POST, NP_REQ, NPD_ADV, NPH_ADV, PD_ADV, PH_ADV, POST_HDR, ROW_BITS,
-    TLP_HDR, XL_SLOT, pack, unpack, width,
+    DEST_CROSS, DEST_REG, LOCAL_POST, NP_REQ, NPD_ADV, NPH_ADV, PD_ADV, PH_ADV, POST_HDR,
+    ROW_BITS, TLP_HDR, XL_SLOT, XL_STEER, pack, steer_fields, unpack, width,
 )
 from oq_model import (
     TlpFactory, age_window, build_rows, expected_operand, has_data, row_matches,
 )
 
 SLOT_W = width(XL_SLOT)
+STEER_W = width(XL_STEER)
 ROW_MASK = (1 << ROW_BITS) - 1
 
 MIX_ALL = {"XP": 6, "LP": 3, "PDROP": 1, "MSG": 1, "XN": 3, "LN": 3, "NDROP": 1, "CPL": 2}
@@ -65,6 +66,10 @@ class Bench:
         # Consumers
         self.p_tx_ready = 0.7
         self.p_tx_pop = 0.7
+        # The egress drives its row pop as a ready from a flop, high for the
+        # rows it has room for whether or not they are shown
+        self.tx_pop_is_ready = False
+        self.p_tx_two = 0.7
         self.p_regs_ready = 0.6
         self.p_np_ready = 0.6
         self.done_delay = (1, 20)
@@ -95,6 +100,7 @@ class Bench:
         self.taken = {"XP": 0, "LP": 0, "XN": 0, "LN": 0}
         self.enqueued_xn = []
         self.accepted_xn = []
+        self.rows_taken = 0
 
     def fail(self, text):
         if len(self.errors) < 20:
@@ -318,10 +324,16 @@ class Bench:
         # Consumers decide on registered outputs
         tx_valid = value(dut.oq_tx_row_valid) if not self.far_down else 0
         tx_pop = 0
-        if tx_valid & 1 and rng.random() < self.p_tx_pop:
-            tx_pop = 1
-            if tx_valid & 2 and rng.random() < 0.7:
-                tx_pop = 3
+        if self.tx_pop_is_ready:
+            if rng.random() < self.p_tx_pop:
+                tx_pop = 3 if rng.random() < self.p_tx_two else 1
+            tx_taken = tx_pop & tx_valid
+        else:
+            if tx_valid & 1 and rng.random() < self.p_tx_pop:
+                tx_pop = 1
+                if tx_valid & 2 and rng.random() < 0.7:
+                    tx_pop = 3
+            tx_taken = tx_pop
         regs_valid = value(dut.oq_regs_row_valid)
         regs_pop = 0
         if regs_valid & 1 and rng.random() < self.p_regs_ready:
@@ -345,9 +357,16 @@ class Bench:
 
         slots = self.slots_for_cycle()
         word = 0
+        steer_word = 0
         for s in (1, 0):
             word = (word << SLOT_W) | (pack(XL_SLOT, slots[s]) if slots[s] else 0)
+            steer = 0
+            if slots[s] and slots[s].get("hdr_valid"):
+                fields = steer_fields(slots[s]["info"]["hdr"], slots[s].get("dest", 0))
+                steer = pack(XL_STEER, fields)
+            steer_word = (steer_word << STEER_W) | steer
         dut.xl_oq_slot.value = word
+        dut.xl_oq_steer.value = steer_word
         dut.tx_oq_post_ready.value = tx_ready
         dut.tx_oq_row_pop.value = tx_pop
         dut.regs_oq_post_ready.value = regs_ready
@@ -367,9 +386,10 @@ class Bench:
         # Handshakes at the coming edge
         if value(dut.oq_tx_post_valid) and tx_ready:
             self.check_xp_header(value(dut.oq_tx_post_hdr))
-        if tx_pop:
+        if tx_taken:
+            self.rows_taken += bin(tx_taken).count("1")
             self.check_rows(self.xp_rows, "crossing", tx_valid, lanes(dut.oq_tx_row, 2),
-                            flags(dut.oq_tx_row_last), tx_pop,
+                            flags(dut.oq_tx_row_last), tx_taken,
                             value(dut.oq_tx_row_tlp_done), value(dut.oq_tx_row_tlp_bad))
         if value(dut.oq_regs_post_valid) and regs_ready:
             got = unpack(LOCAL_POST, value(dut.oq_regs_post))
@@ -448,6 +468,7 @@ async def reset(dut):
     cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
     dut.rst_n.value = 0
     dut.xl_oq_slot.value = 0
+    dut.xl_oq_steer.value = 0
     for name in ("tx_oq_post_ready", "tx_oq_row_pop", "regs_oq_post_ready", "regs_oq_row_pop",
                  "regs_oq_post_done", "trk_oq_np_ready", "lcq_oq_np_ready", "trk_oq_age_tick",
                  "err_oq_far_down", "atm_oq_seq_take"):
@@ -624,4 +645,132 @@ async def test_cut_through_latency(dut):
         bench.p_tx_ready = bench.p_tx_pop = 1.0
         await bench.drain()
         bench.p_tx_ready = bench.p_tx_pop = 0.0
+    finish(bench)
+
+
+@cocotb.test()
+async def test_np_offer_timing(dut):
+    """Requests into empty queues are offered two cycles after their end, and back to back with
+    ready held high each queue takes one per cycle; then the same stream under backpressure."""
+    await reset(dut)
+    bench = Bench(dut, seed_of("np_offer"))
+    bench.generate = False
+    bench.p_bad = 0.0
+    bench.p_idle = 0.0
+    bench.p_slot1 = 0.0
+    bench.p_np_ready = 1.0
+
+    # One short read alone into each empty queue: the push and the offer's
+    # take meet the empty head in the same cycle
+    for dest, port in ((DEST_CROSS, dut.oq_trk_np_valid), (DEST_REG, dut.oq_lcq_np_valid)):
+        tlp = bench.factory.read(dest)
+        tlp.hdr["length"] = 1
+        bench.factory.count += 1
+        tlp.index = bench.factory.count
+        bench.prepare(tlp)
+        bench.source.append(tlp)
+        start = bench.cycle + 1
+        seen = None
+        for _ in range(8):
+            await bench.step()
+            if seen is None and value(port):
+                seen = bench.cycle
+        assert seen is not None, f"request to dest {dest} never offered"
+        assert seen - start == 2, f"request to dest {dest} offered {seen - start} cycles after arrival"
+
+    # Back to back at full rate, one single-beat read per cycle alternating
+    # between the queues, then with ready low a third of the time
+    for p_ready in (1.0, 0.67):
+        bench.p_np_ready = p_ready
+        sent = 200
+        for index in range(sent):
+            tlp = bench.factory.read(DEST_CROSS if index % 2 else DEST_REG)
+            tlp.hdr["length"] = 1
+            bench.factory.count += 1
+            tlp.index = bench.factory.count
+            bench.prepare(tlp)
+            bench.source.append(tlp)
+        taken_before = bench.taken["XN"] + bench.taken["LN"]
+        start = bench.cycle
+        await bench.drain()
+        taken = bench.taken["XN"] + bench.taken["LN"] - taken_before
+        cycles = bench.cycle - start
+        dut._log.info("ready %.2f: %d requests taken in %d cycles", p_ready, taken, cycles)
+        assert taken == sent, f"{taken} of {sent} requests taken"
+        if p_ready == 1.0:
+            assert cycles <= sent + 8, f"{sent} back-to-back requests took {cycles} cycles"
+    finish(bench)
+
+
+@cocotb.test()
+async def test_tx_pop_as_ready(dut):
+    """The egress's row pop as a ready: rows shown under it are taken, also into an empty FIFO
+    and at full rate, under backpressure, and across a far-side drop with the ready high."""
+    await reset(dut)
+    bench = Bench(dut, seed_of("tx_ready"))
+    bench.tx_pop_is_ready = True
+    bench.mix = {"XP": 6, "LP": 1, "XN": 1}
+    bench.p_bad = 0.0
+
+    # Ready held high into empty queues: the first row goes the cycle it is shown
+    bench.generate = False
+    bench.p_idle = 0.0
+    bench.p_tx_ready = bench.p_tx_pop = 1.0
+    tlp = bench.factory.posted(DEST_CROSS, length_dw=16, offset=0)
+    bench.factory.count += 1
+    tlp.index = bench.factory.count
+    bench.prepare(tlp)
+    bench.source.append(tlp)
+    for _ in range(6):
+        await bench.step()
+    assert bench.rows_taken == 1 and not bench.xp_rows, "row not taken as it was shown"
+
+    # Back to back at full rate: 64 aligned writes of 512 bytes, two rows a cycle
+    bench.p_slot1 = 0.0
+    bench.p_tx_two = 1.0
+    for _ in range(64):
+        tlp = bench.factory.posted(DEST_CROSS, length_dw=128, offset=0)
+        bench.factory.count += 1
+        tlp.index = bench.factory.count
+        bench.prepare(tlp)
+        bench.source.append(tlp)
+    start, rows_before = bench.cycle, bench.rows_taken
+    while bench.source or bench.open is not None:
+        await bench.step()
+    delivered = bench.cycle
+    while bench.xp_rows:
+        await bench.step()
+        assert bench.cycle - delivered <= 6, "rows piled up behind a ready held high"
+    rows = bench.rows_taken - rows_before
+    dut._log.info("full rate: %d rows delivered in %d cycles, the last taken %d cycles later",
+                  rows, delivered - start, bench.cycle - delivered)
+    assert rows == 64 * 8, f"{rows} rows taken"
+    await bench.drain()
+
+    # Backpressure, then a far-side drop with the ready high and rows queued
+    bench.generate = True
+    bench.p_idle = 0.15
+    bench.p_slot1 = 0.5
+    bench.p_tx_ready = bench.p_tx_pop = 0.4
+    bench.p_tx_two = 0.5
+    await bench.run(800)
+    bench.p_tx_pop = 0.0
+    await bench.run(100)
+    bench.generate = False
+    bench.source.clear()
+    bench.p_tx_ready = bench.p_tx_pop = 1.0
+    bench.far_down = 1
+    for _ in range(600):
+        await bench.step()
+        if bench.open is None and value(dut.oq_err_flush_done):
+            break
+    assert value(dut.oq_err_flush_done), "flush did not finish"
+    bench.xp_flushed += len(bench.xp_hdr)
+    bench.seq_counter -= len(bench.xp_hdr)
+    bench.xp_hdr.clear()
+    bench.xp_rows.clear()
+    bench.far_down = 0
+    bench.generate = True
+    await bench.run(600)
+    await bench.drain()
     finish(bench)
