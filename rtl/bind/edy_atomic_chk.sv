@@ -66,7 +66,10 @@ module edy_atomic_chk
     input logic               cplq_head_poisoned,
     input logic               cplq_head_wait_sent,
     input seq_t               cplq_head_seq,
-    input logic               cplq_fetch_delayed
+    input logic               cplq_fetch_delayed,
+    input logic               cplq_fetch,
+    input logic               cplq_head_valid,
+    input logic               cplq_more_left
 );
 
   // Checks are armed by the first reset. Flops start from random values and
@@ -312,6 +315,14 @@ module edy_atomic_chk
                    cplq_head_wait_sent == cplq_expected.wait_sent &&
                    cplq_head_seq == cplq_expected.seq);
 
+  // A pair write delays a head read by one cycle at most, and a head that leaves with
+  // more queued has a successor within three cycles, however many pushes arrive
+  a_cplq_fetch_wait :
+  assert property (@(posedge clk) disable iff (!armed) cplq_fetch_delayed |=> cplq_fetch);
+  a_cplq_next_head :
+  assert property (@(posedge clk) disable iff (!armed)
+      cplq_pop && cplq_more_left |-> ##[1:3] cplq_head_valid);
+
   c_cplq_push_pop :
   cover property (@(posedge clk) disable iff (!armed) cplq_push && cplq_pop);
   c_cplq_fetch_delayed :
@@ -378,7 +389,9 @@ bind edy_np_path edy_atomic_chk #(
     .cplq_head_poisoned(u_atm.u_cplq.head_q.poisoned),
     .cplq_head_wait_sent(u_atm.u_cplq.head_q.wait_sent),
     .cplq_head_seq(u_atm.u_cplq.head_q.seq),
-    .cplq_fetch_delayed(u_atm.u_cplq.cplq_push && !u_atm.u_cplq.head_keep &&
-                        u_atm.u_cplq.count_left != '0)
+    .cplq_fetch_delayed(u_atm.u_cplq.fetch_owed && !u_atm.u_cplq.fetch),
+    .cplq_fetch(u_atm.u_cplq.fetch),
+    .cplq_head_valid(u_atm.u_cplq.head_valid),
+    .cplq_more_left(u_atm.u_cplq.count_left != '0)
 );
 // verilator lint_on UNUSEDSIGNAL

@@ -3,7 +3,8 @@
 // order in which the far egress sends them, so only the head compares its number with
 // the egress's sent count. An atomic whose far side goes down first, or that times out,
 // is answered with a Completer Abort instead of its old value. What is written once at
-// the push sits in a one-port RAM, and the head is read ahead into a staging register.
+// the push sits in a one-port RAM, two slots to a word, and the head's word is read
+// ahead into a register.
 module edy_atomic_cplq
   import edy_pkg::*;
   import edy_np_pkg::*;
@@ -39,6 +40,10 @@ module edy_atomic_cplq
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
+  if (DEPTH < 4 || (DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
+    $error("edy_atomic_cplq: DEPTH must be a power of two, at least 4");
+  end
+
   // Fields written once at the push
   typedef struct packed {
     np_record_t   rec;
@@ -57,11 +62,8 @@ module edy_atomic_cplq
   logic       [COUNT_W-1:0]            count_q;
   logic       [COUNT_W-1:0]            count_left;
   cplq_word_t                          push_word;
-  cplq_word_t                          ram_rdata;
   cplq_word_t                          head_q;
   logic                                head_valid_q;
-  logic                                head_keep;
-  logic                                head_bypass;
   logic                                fetch;
   logic                                fetch_q;
   logic                                head_valid;
@@ -122,44 +124,89 @@ module edy_atomic_cplq
     end
   end
 
-  // Head staging. The push cannot wait, so it takes the RAM port ahead of the read of
-  // the next head, which then goes out a cycle later. A push that becomes the head at
-  // once is staged straight from its data, because its RAM word is written only now.
-  assign count_left  = count_q - COUNT_W'(head_pop);
-  assign head_keep   = head_valid_q && !head_pop;
-  assign head_bypass = cplq_push && (count_left == '0);
-  assign fetch       = !cplq_push && !fetch_q && !head_keep && (count_left != '0);
+  // Head word. Slots are paired in the RAM, slot 2k in the low half of word k and slot
+  // 2k+1 in the high half, and an even push waits in even_q until its partner comes, so
+  // the RAM is written at most every other cycle. A pair write cannot wait, so a head
+  // read that meets one goes out in the next cycle, where the push is even. The head
+  // register holds the whole word, and an odd head never needs a read of its own.
+  cplq_word_t [1:0] head_pair_q;
+  cplq_word_t [1:0] head_pair_next;
+  cplq_word_t [1:0] ram_rdata;
+  cplq_word_t       even_q;
+  logic       [1:0] held_q;
+  logic       [1:0] held_next;
+  logic       [PTR_W-1:0] read_ptr_after;
+  logic             word_change;
+  logic             pair_write;
+  logic             capture;
+  logic             fetch_owed;
+
+  assign count_left     = count_q - COUNT_W'(head_pop);
+  assign read_ptr_after = head_pop ? read_ptr_next : read_ptr_q;
+  assign word_change    = head_pop && read_ptr_q[0];
+  assign pair_write     = cplq_push && write_ptr_q[0];
+
+  // A push lands in the head register when it falls in the head word on this lap
+  assign capture = cplq_push && (write_ptr_q[PTR_W-1:1] == read_ptr_after[PTR_W-1:1]) &&
+                   (write_ptr_q[0] >= read_ptr_after[0]);
+
+  always_comb begin
+    head_pair_next = head_pair_q;
+    held_next      = word_change ? 2'b00 : held_q;
+
+    // New head word whose even slot still waits for its partner
+    if (word_change && count_left == COUNT_W'(1)) begin
+      head_pair_next[0] = even_q;
+      held_next[0]      = 1'b1;
+    end
+
+    if (capture) begin
+      head_pair_next[write_ptr_q[0]] = push_word;
+      held_next[write_ptr_q[0]]      = 1'b1;
+    end
+
+    if (fetch_q) begin
+      head_pair_next = ram_rdata;
+      held_next      = 2'b11;
+    end
+  end
+
+  // Only a whole word sits in the RAM without a copy in flops
+  assign fetch_owed = !fetch_q && (count_left != '0) && !held_next[read_ptr_after[0]];
+  assign fetch      = fetch_owed && !pair_write;
 
   edy_ram_sp #(
-      .WIDTH($bits(cplq_word_t)),
-      .DEPTH(DEPTH)
+      .WIDTH(2 * $bits(cplq_word_t)),
+      .DEPTH(DEPTH / 2)
   ) u_ram (
       .clk      (clk),
-      .ram_en   (cplq_push || fetch),
-      .ram_we   (cplq_push),
-      .ram_addr (cplq_push ? write_ptr_q : (head_pop ? read_ptr_next : read_ptr_q)),
-      .ram_wdata(push_word),
+      .ram_en   (pair_write || fetch),
+      .ram_we   (pair_write),
+      .ram_addr (pair_write ? write_ptr_q[PTR_W-1:1] : read_ptr_after[PTR_W-1:1]),
+      .ram_wdata({push_word, even_q}),
       .ram_rdata(ram_rdata)
   );
+
+  always_ff @(posedge clk) begin
+    if (cplq_push && !write_ptr_q[0]) begin
+      even_q <= push_word;
+    end
+    head_pair_q <= head_pair_next;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_q      <= 1'b0;
+      held_q       <= 2'b00;
       head_valid_q <= 1'b0;
     end else begin
       fetch_q      <= fetch;
-      head_valid_q <= head_keep || fetch_q || head_bypass;
+      held_q       <= held_next;
+      head_valid_q <= held_next[read_ptr_after[0]];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (fetch_q) begin
-      head_q <= ram_rdata;
-    end else if (head_bypass) begin
-      head_q <= push_word;
-    end
-  end
-
+  assign head_q        = head_pair_q[read_ptr_q[0]];
   assign head_valid    = head_valid_q;
   assign head_age      = age_q[read_ptr_q];
   assign head_orphan   = orphan_q[read_ptr_q];

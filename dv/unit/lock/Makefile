@@ -4,7 +4,7 @@
 REPO := $(abspath ../../..)
 include $(REPO)/tools/tools.mk
 BUILD_DIR ?= $(REPO)/build/unit/lock
-CONFIGS ?= lock32 lock8 lock64 atomic
+CONFIGS ?= lock32 lock8 lock64 atomic cplq
 JOBS ?= 3
 # TESTS narrows every build to the tests named
 TESTS ?=
@@ -41,6 +41,13 @@ $(filter-out atomic,$(CONFIGS)):
 atomic:
 	rm -f $(BUILD_DIR)/$@/results.xml
 	$(MAKE) -f $(CURDIR)/atomic.mk NP_TAGS=32 LOCK_ENTRIES=64 \
+	  $(if $(TESTS),COCOTB_TEST_FILTER='$(subst $(empty) $(empty),|,$(strip $(TESTS)))') \
+	  SIM_BUILD=$(BUILD_DIR)/$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results.xml
+	python3 $(REPO)/dv/unit/np_track/check_results.py $(BUILD_DIR)/$@/results.xml
+
+cplq:
+	rm -f $(BUILD_DIR)/$@/results.xml
+	$(MAKE) -f $(CURDIR)/cplq.mk CPLQ_DEPTH=64 \
 	  $(if $(TESTS),COCOTB_TEST_FILTER='$(subst $(empty) $(empty),|,$(strip $(TESTS)))') \
 	  SIM_BUILD=$(BUILD_DIR)/$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results.xml
 	python3 $(REPO)/dv/unit/np_track/check_results.py $(BUILD_DIR)/$@/results.xml

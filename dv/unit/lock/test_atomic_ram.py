@@ -52,7 +52,7 @@ class Collisions:
             push = int(queue.cplq_push.value)
             if push and int(queue.head_pop.value):
                 self.push_beside_pop += 1
-            if push and not int(queue.head_keep.value) and int(queue.count_left.value):
+            if int(queue.fetch_owed.value) and not int(queue.fetch.value):
                 self.fetch_delayed += 1
 
 
@@ -96,10 +96,10 @@ async def test_atomic_accept_beside_reads(dut):
     await bench.run(50)
     check_batch(bench, expected)
     assert seen.accept_beside_read > 0, "no accept fell beside a read"
-    dut._log.info("completion queue: %d pushes beside a pop, %d head reads delayed by a push",
+    dut._log.info("completion queue: %d pushes beside a pop, %d head reads delayed by a pair write",
                   seen.push_beside_pop, seen.fetch_delayed)
     assert seen.push_beside_pop > 0, "no push fell beside a pop of the completion queue"
-    assert seen.fetch_delayed > 0, "no push delayed the read of the next head"
+    assert seen.fetch_delayed > 0, "no pair write delayed the read of a head word"
     assert not bench.replay({}), bench.replay({})[:4]
     bench.finish()
 
@@ -128,9 +128,9 @@ async def test_atomic_data_beside_compute(dut):
     check_batch(bench, expected)
     assert seen.data_beside_compute > 0, "no read data fell beside the ALU's read"
     assert seen.dropped > 0, "no read was dropped"
-    dut._log.info("completion queue: %d pushes beside a pop, %d head reads delayed by a push",
+    dut._log.info("completion queue: %d pushes beside a pop, %d head reads delayed by a pair write",
                   seen.push_beside_pop, seen.fetch_delayed)
     assert seen.push_beside_pop > 0, "no push fell beside a pop of the completion queue"
-    assert seen.fetch_delayed > 0, "no push delayed the read of the next head"
+    assert seen.fetch_delayed > 0, "no pair write delayed the read of a head word"
     assert not bench.replay({}), bench.replay({})[:4]
     bench.finish()
