@@ -73,8 +73,7 @@ module edy_cpl_rewrite_chk
       rw_tx_abort
   ));
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!armed)
-      (tx_rw_row_pop & ~rw_tx_row_valid) == '0 && tx_rw_row_pop != 2'b10);
+  assert property (@(posedge clk) disable iff (!armed) tx_rw_row_pop != 2'b10);
 
   // Queues never overrun
   a_hdr_room :
@@ -84,7 +83,7 @@ module edy_cpl_rewrite_chk
   // read while the row queue is full
   a_row_room :
   assert property (@(posedge clk) disable iff (!armed) read_valid_q && !read_to_engine |->
-                   row_count < 4'd8 || tx_rw_row_pop != '0);
+                   row_count < 4'd8 || (tx_rw_row_pop & rw_tx_row_valid) != '0);
 
   // One access per bank and cycle, writes first
   a_read_after_write :

@@ -185,7 +185,8 @@ module edy_cpl_rows
     end
   end
 
-  // Row queue toward the egress
+  // Row queue toward the egress. The egress's pop comes from a flop and counts as a ready,
+  // so only rows that are there leave.
   edy_np_fifo2 #(
       .WIDTH(ROW_W),
       .DEPTH(ROW_DEPTH)
@@ -195,7 +196,7 @@ module edy_cpl_rows
       .fifo_clear     (1'b0),
       .fifo_push      (read_valid_q && !read_to_engine_q),
       .fifo_wdata     (row_out),
-      .fifo_pop       (tx_rw_row_pop),
+      .fifo_pop       (tx_rw_row_pop & rw_tx_row_valid),
       .fifo_head_valid(rw_tx_row_valid),
       .fifo_head      (rw_tx_row),
       .fifo_count     (row_count)
