@@ -32,7 +32,22 @@ module edy_cpl_rewrite_chk
     input logic     [            3:0] bank_write,
     input logic                       read_valid_q,
     input logic                       read_to_engine,
-    input logic     [$clog2(8+1)-1:0] row_count
+    input logic     [$clog2(8+1)-1:0] row_count,
+
+    // Command and engine buffers, and the end of each forwarded piece's rows
+    input logic       [1:0] cmd_buf_valid,
+    input logic             cmd_push,
+    input logic             cmd_accept,
+    input logic       [1:0] engine_buf_valid,
+    input logic             engine_push,
+    input logic             engine_load,
+    input logic             rw_atm_cpl_ready,
+    input logic             err_rw_req_down,
+    input logic             piece_rows_end,
+    input logic [TAG_W-1:0] piece_slot,
+    input logic             rw_trk_rows_read,
+    input logic             abort_ready,
+    input logic       [1:0] abort_buf_valid
 );
 
   // Checks are armed by the first reset. Flops start from random values and
@@ -46,6 +61,62 @@ module edy_cpl_rewrite_chk
   end
 
   assign armed = rst_n && reset_seen_q;
+
+  // Buffers toward the tracker and the engine: the readies are their room, and a push
+  // never meets two full entries
+  a_cmd_ready_room :
+  assert property (@(posedge clk) disable iff (!armed) rw_trk_cmd_ready == !cmd_buf_valid[1]);
+  a_cmd_no_gap :
+  assert property (@(posedge clk) disable iff (!armed) cmd_buf_valid != 2'b10);
+  a_cmd_take_valid :
+  assert property (@(posedge clk) disable iff (!armed) cmd_accept |-> cmd_buf_valid[0]);
+  a_engine_ready_room :
+  assert property (@(posedge clk) disable iff (!armed) rw_atm_cpl_ready == !engine_buf_valid[1]);
+  a_engine_no_gap :
+  assert property (@(posedge clk) disable iff (!armed) engine_buf_valid != 2'b10);
+  a_engine_down_drop :
+  assert property (@(posedge clk) disable iff (!armed) err_rw_req_down |-> !engine_load && !engine_push);
+  a_abort_ready_room :
+  assert property (@(posedge clk) disable iff (!armed) abort_ready == !abort_buf_valid[1]);
+  a_abort_no_gap :
+  assert property (@(posedge clk) disable iff (!armed) abort_buf_valid != 2'b10);
+
+  // Every forwarded piece taken from the tracker has its rows read in the order taken, and
+  // the report follows a cycle later, which is what the tracker's list of tags expects
+  localparam int unsigned FWD_DEPTH = 8;
+  logic [FWD_DEPTH-1:0][TAG_W-1:0] fwd_slot_q;
+  logic [2:0] fwd_write_q;
+  logic [2:0] fwd_read_q;
+  logic [3:0] fwd_count_q;
+  logic       rows_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_write_q <= '0;
+      fwd_read_q  <= '0;
+      fwd_count_q <= '0;
+      rows_end_q  <= 1'b0;
+    end else begin
+      if (trk_rw_cmd_valid && rw_trk_cmd_ready && trk_rw_cmd.action == ACT_FORWARD) begin
+        fwd_slot_q[fwd_write_q] <= trk_rw_cmd.slot;
+        fwd_write_q <= fwd_write_q + 1'b1;
+      end
+      if (piece_rows_end) begin
+        fwd_read_q <= fwd_read_q + 1'b1;
+      end
+      fwd_count_q <= fwd_count_q + 4'(trk_rw_cmd_valid && rw_trk_cmd_ready &&
+                                      trk_rw_cmd.action == ACT_FORWARD) - 4'(piece_rows_end);
+      rows_end_q <= piece_rows_end;
+    end
+  end
+
+  a_rows_in_order :
+  assert property (@(posedge clk) disable iff (!armed)
+      piece_rows_end |-> fwd_count_q != '0 && piece_slot == fwd_slot_q[fwd_read_q]);
+  a_rows_read_late :
+  assert property (@(posedge clk) disable iff (!armed) rw_trk_rows_read == rows_end_q);
+  a_forward_depth :
+  assert property (@(posedge clk) disable iff (!armed) fwd_count_q <= 4'd3);
 
   logic [12:0] payload_max;
   assign payload_max = size_code_bytes(cfg_rw_req.max_payload);
@@ -146,6 +217,20 @@ bind edy_cpl_rewrite edy_cpl_rewrite_chk u_edy_cpl_rewrite_chk (
     .bank_write       (bank_write),
     .read_valid_q     (read_valid_q),
     .read_to_engine   (u_rows.read_to_engine_q),
-    .row_count        (row_count)
+    .row_count        (row_count),
+    .cmd_buf_valid    (u_cmd_buf.valid_q),
+    .cmd_push         (cmd_push),
+    .cmd_accept       (cmd_accept),
+    .engine_buf_valid (u_engine_buf.valid_q),
+    .engine_push      (engine_push),
+    .engine_load      (engine_load),
+    .rw_atm_cpl_ready (rw_atm_cpl_ready),
+    .err_rw_req_down  (err_rw_req_down),
+    .piece_rows_end   (piece_valid_q && piece_done && piece_q.action == ACT_FORWARD &&
+                       !piece_engine_q),
+    .piece_slot       (piece_q.slot),
+    .rw_trk_rows_read (rw_trk_rows_read),
+    .abort_ready      (rw_trk_abort_ready),
+    .abort_buf_valid  (u_abort.u_buf.valid_q)
 );
 // verilator lint_on UNUSEDSIGNAL

@@ -21,8 +21,19 @@ module edy_cpl_abort
     input  logic           tx_rw_abort_ready
 );
 
-  // The pair moves on together, and a lone odd abort moves to entry 0
+  // The headers are built as the pair arrives, as the rewriter's other ends are, and the
+  // pair then waits in two flop entries, so the ready toward the tracker is a flop
+  typedef struct packed {
+    logic     [1:0] valid;
+    cpl_out_t [1:0] hdr;
+  } abort_pair_t;
+
   cpl_out_t [1:0] abort_hdr;
+  abort_pair_t    buf_head;
+  logic           buf_valid;
+  logic           buf_room;
+  logic           buf_pop;
+  logic           out_room;
 
   always_comb begin
     for (int k = 0; k < 2; k++) begin
@@ -46,20 +57,37 @@ module edy_cpl_abort
     end
   end
 
-  assign rw_trk_abort_ready = (rw_tx_abort_valid == '0) || tx_rw_abort_ready;
+  assign rw_trk_abort_ready = buf_room;
+  assign out_room = (rw_tx_abort_valid == '0) || tx_rw_abort_ready;
+  assign buf_pop  = buf_valid && out_room;
 
+  edy_np_buf2 #(
+      .WIDTH($bits(abort_pair_t))
+  ) u_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .buf_clear(1'b0),
+      .buf_push ((trk_rw_abort_valid != '0) && buf_room),
+      .buf_wdata({trk_rw_abort_valid, abort_hdr}),
+      .buf_room (buf_room),
+      .buf_pop  (buf_pop),
+      .buf_valid(buf_valid),
+      .buf_head (buf_head)
+  );
+
+  // The pair moves on together, and a lone odd abort moves to entry 0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rw_tx_abort_valid <= '0;
-    end else if (rw_trk_abort_ready) begin
-      rw_tx_abort_valid <= {&trk_rw_abort_valid, |trk_rw_abort_valid};
+    end else if (out_room) begin
+      rw_tx_abort_valid <= buf_valid ? {&buf_head.valid, |buf_head.valid} : 2'b00;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rw_trk_abort_ready && trk_rw_abort_valid != '0) begin
-      rw_tx_abort[0] <= trk_rw_abort_valid[0] ? abort_hdr[0] : abort_hdr[1];
-      rw_tx_abort[1] <= abort_hdr[1];
+    if (buf_pop) begin
+      rw_tx_abort[0] <= buf_head.valid[0] ? buf_head.hdr[0] : buf_head.hdr[1];
+      rw_tx_abort[1] <= buf_head.hdr[1];
     end
   end
 

@@ -35,6 +35,7 @@ module edy_cpl_rewrite
     input  logic      atm_rw_cpl_valid,
     input  atm_cpl_t  atm_rw_cpl,
     output logic      rw_atm_cpl_ready,
+    input  logic      err_rw_req_down,
 
     // The requester side's bdf, max payload and RCB are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -178,8 +179,15 @@ module edy_cpl_rewrite
     end
   end
 
-  // Fragment of lane 1: dword j sits at dword offset + j of the two captured rows
-  rw_frag_t frag_write;
+  // Fragment of lane 1: dword j sits at dword offset + j of the two captured rows. It is
+  // registered and written a cycle later, like the bank rows, so the tracker's write
+  // control reaches only these flops. A piece's fragment is read several cycles after its
+  // write, and a read that meets the write waits a cycle.
+  rw_frag_t                 frag_write;
+  rw_frag_t                 frag_write_q;
+  logic                     frag_valid_q;
+  logic                     frag_tail_q;
+  logic     [TAG_IDX_W-1:0] frag_slot_q;
 
   always_comb begin
     logic [2*ROW_W-1:0] both_rows;
@@ -189,6 +197,20 @@ module edy_cpl_rewrite
     for (int j = 0; j < FRAG_DW; j++) begin
       frag_write.data[32*j+:32] = both_rows[32*(32'(trk_rw_wr.frag_src)+j)+:32];
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frag_valid_q <= 1'b0;
+    end else begin
+      frag_valid_q <= trk_rw_wr.frag_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    frag_write_q <= frag_write;
+    frag_tail_q  <= trk_rw_wr.frag_tail;
+    frag_slot_q  <= TAG_IDX_W'(trk_rw_wr.frag_slot);
   end
 
   // Piece stage
@@ -219,7 +241,6 @@ module edy_cpl_rewrite
 
   logic     [         BYTE_POS_W-1:0] piece_end;
   logic     [         SLOT_ROW_W-1:0] piece_last_row;
-  logic     [         BYTE_POS_W-1:0] payload_bytes;
   logic     [         BYTE_POS_W-1:0] chunk_limit;
   logic     [         BYTE_POS_W-1:0] chunk_end;
   logic     [         BYTE_POS_W-1:0] rcb_mask;
@@ -228,10 +249,11 @@ module edy_cpl_rewrite
   logic                               hdr_push;
   cpl_out_t                           hdr_wdata;
   logic                               hdr_full;
-  logic                               hdr_empty;
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [$clog2(HDR_DEPTH+1)-1:0] hdr_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic     [$clog2(HDR_DEPTH+1)-1:0] hdr_count_next;
+  logic                               hdr_full_q;
 
   logic                               row_read;
   logic                               read_global_load;
@@ -239,41 +261,114 @@ module edy_cpl_rewrite
   logic     [           GLOBAL_W-1:0] read_global_after;
   logic     [           GLOBAL_W-1:0] read_global_q;
   logic     [                    1:0] read_bank;
+  // The row count and the read flag are read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic     [        ROW_COUNT_W-1:0] row_count;
   logic                               read_valid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [        ROW_COUNT_W-1:0] row_count_next;
+  logic                               row_room_q;
 
-  assign frag_conflict = trk_rw_wr.frag_valid && (trk_rw_cmd.action == ACT_FORWARD) &&
-                         ((trk_rw_cmd.head_frag && !trk_rw_wr.frag_tail) ||
-                          (trk_rw_cmd.tail_frag && trk_rw_wr.frag_tail));
-  assign rw_trk_cmd_ready = (!piece_valid_q || piece_done) && !frag_conflict &&
-                            !(engine_turn_q && atm_rw_cpl_valid);
-  assign rw_trk_rows_read = piece_valid_q && piece_done && (piece_q.action == ACT_FORWARD) &&
-                            !piece_engine_q;
-  assign cmd_accept = trk_rw_cmd_valid && rw_trk_cmd_ready;
-  assign cmd_load = cmd_accept && (trk_rw_cmd.action != ACT_DROP);
+  // Command buffer. Pieces and ends from the tracker wait in two flop entries, so the
+  // ready toward the tracker is a flop and the piece stage reads only our own flops. A
+  // drop needs nothing from us and is taken without an entry. The tracker keeps the tag
+  // of every forwarded piece here until we report its rows read, in order.
+  logic          cmd_buf_valid;
+  logic          cmd_buf_room_q;
+  logic          cmd_push;
+  logic          cmd_valid;
+  rw_cmd_t       cmd;
+  logic          rows_read_q;
+
+  // Engine completions wait in two flop entries in the same way
+  logic           engine_buf_valid;
+  logic           engine_buf_room_q;
+  logic           engine_push;
+  logic           engine_valid;
+  atm_cpl_t       engine_cpl;
+
+  assign cmd_push  = trk_rw_cmd_valid && cmd_buf_room_q && (trk_rw_cmd.action != ACT_DROP);
+  assign cmd_valid = cmd_buf_valid;
+
+  edy_np_buf2 #(
+      .WIDTH($bits(rw_cmd_t))
+  ) u_cmd_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .buf_clear(1'b0),
+      .buf_push (cmd_push),
+      .buf_wdata(trk_rw_cmd),
+      .buf_room (cmd_buf_room_q),
+      .buf_pop  (cmd_accept),
+      .buf_valid(cmd_buf_valid),
+      .buf_head (cmd)
+  );
+
+  assign rw_trk_cmd_ready = cmd_buf_room_q;
+
+  assign frag_conflict = frag_valid_q && (cmd.action == ACT_FORWARD) &&
+                         ((cmd.head_frag && !frag_tail_q) || (cmd.tail_frag && frag_tail_q));
+  assign cmd_accept = cmd_valid && (!piece_valid_q || piece_done) && !frag_conflict &&
+                      !(engine_turn_q && engine_valid);
+  assign cmd_load = cmd_accept;
+
+  // Rows read, reported from a flop a cycle late, which only holds the tag a cycle longer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_read_q <= 1'b0;
+    end else begin
+      rows_read_q <= piece_valid_q && piece_done && (piece_q.action == ACT_FORWARD) &&
+                     !piece_engine_q;
+    end
+  end
+
+  assign rw_trk_rows_read = rows_read_q;
+
+  // Engine completions reach none of our selects but through their buffer. Entries that
+  // wait while the requester is down are dropped, as the engine drops its own.
+
+  // A push never meets the clear: nothing is pushed while the requester is down
+  assign engine_push  = atm_rw_cpl_valid && engine_buf_room_q && !err_rw_req_down;
+  assign engine_valid = engine_buf_valid;
+
+  edy_np_buf2 #(
+      .WIDTH($bits(atm_cpl_t))
+  ) u_engine_buf (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .buf_clear(err_rw_req_down),
+      .buf_push (engine_push),
+      .buf_wdata(atm_rw_cpl),
+      .buf_room (engine_buf_room_q),
+      .buf_pop  (engine_load),
+      .buf_valid(engine_buf_valid),
+      .buf_head (engine_cpl)
+  );
+
+  assign rw_atm_cpl_ready = engine_buf_room_q;
 
   // Engine completions take the piece stage when the tracker has nothing for it, or
   // every other time both wait, so a stream of read data cannot hold them back for long
-  assign rw_atm_cpl_ready = (!piece_valid_q || piece_done) && (!trk_rw_cmd_valid || engine_turn_q);
-  assign engine_load = atm_rw_cpl_valid && rw_atm_cpl_ready;
+  assign engine_load = engine_valid && !err_rw_req_down && (!piece_valid_q || piece_done) &&
+                       (!cmd_valid || engine_turn_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_turn_q <= 1'b0;
     end else if (engine_load) begin
       engine_turn_q <= 1'b0;
-    end else if (cmd_accept && atm_rw_cpl_valid) begin
+    end else if (cmd_accept && engine_valid) begin
       engine_turn_q <= 1'b1;
     end
   end
 
   always_comb begin
     engine_cmd          = '0;
-    engine_cmd.action   = (atm_rw_cpl.status == CPL_SC) ? ACT_FORWARD : ACT_END;
-    engine_cmd.rec      = atm_rw_cpl.rec;
-    engine_cmd.status   = atm_rw_cpl.status;
-    engine_cmd.poisoned = atm_rw_cpl.poisoned;
-    engine_cmd.no_stamp = atm_rw_cpl.no_stamp;
+    engine_cmd.action   = (engine_cpl.status == CPL_SC) ? ACT_FORWARD : ACT_END;
+    engine_cmd.rec      = engine_cpl.rec;
+    engine_cmd.status   = engine_cpl.status;
+    engine_cmd.poisoned = engine_cpl.poisoned;
+    engine_cmd.no_stamp = engine_cpl.no_stamp;
   end
 
   // The old value is placed at its address in the row, as the egress expects
@@ -284,26 +379,50 @@ module edy_cpl_rewrite
       read_engine_row_q <= engine_row_q;
     end
     if (engine_load) begin
-      engine_row_q <= row_t'({384'b0, atm_rw_cpl.data}) << {atm_rw_cpl.rec.start_addr[5:2], 5'b0};
+      engine_row_q <= row_t'({384'b0, engine_cpl.data}) << {engine_cpl.rec.start_addr[5:2], 5'b0};
     end
   end
 
-  // Piece geometry, positions counted from the piece's row 0 with bit 6 of the address
-  assign payload_bytes = BYTE_POS_W'(piece_q.rec.piece_bytes);
-  assign piece_end = BYTE_POS_W'(piece_q.rec.start_addr) + payload_bytes;
-  assign piece_last_row = SLOT_ROW_W'((BYTE_POS_W'(piece_q.rec.start_addr[5:0]) + payload_bytes -
-                                       BYTE_POS_W'(1)) >> 6);
-  assign rcb_mask = cfg_rw_req.rcb_128 ? ~BYTE_POS_W'(127) : ~BYTE_POS_W'(63);
+  // Piece geometry, positions counted from the piece's row 0 with bit 6 of the address.
+  // The end, the last row and the limit of the next completion are registered when the
+  // piece loads and the limit steps on with each header, so the piece's end is decided by
+  // a compare of flops. The payload size and RCB are taken at the load as well, so a change
+  // of them applies from the next piece.
+  logic   [BYTE_POS_W-1:0] load_start;
+  logic   [BYTE_POS_W-1:0] load_bytes;
+  logic   [BYTE_POS_W-1:0] payload_max;
+  logic   [BYTE_POS_W-1:0] payload_max_q;
+  logic   [BYTE_POS_W-1:0] rcb_mask_q;
+  logic   [BYTE_POS_W-1:0] piece_end_q;
+  logic   [BYTE_POS_W-1:0] chunk_limit_q;
+  logic   [SLOT_ROW_W-1:0] piece_last_row_q;
 
-  always_comb begin
-    logic [BYTE_POS_W-1:0] payload_max;
-    payload_max = (cfg_rw_req.max_payload >= 3'd3) ? BYTE_POS_W'(1024) :
-                                                     BYTE_POS_W'(size_code_bytes(
-        cfg_rw_req.max_payload));
-    chunk_limit = (piece_pos_q + payload_max) & rcb_mask;
-    chunk_last = (piece_end <= chunk_limit);
-    chunk_end = chunk_last ? piece_end : chunk_limit;
+  assign rcb_mask = cfg_rw_req.rcb_128 ? ~BYTE_POS_W'(127) : ~BYTE_POS_W'(63);
+  assign payload_max = (cfg_rw_req.max_payload >= 3'd3) ? BYTE_POS_W'(1024) :
+                                                          BYTE_POS_W'(size_code_bytes(
+      cfg_rw_req.max_payload));
+
+  assign load_start = BYTE_POS_W'(cmd_load ? cmd.rec.start_addr : engine_cmd.rec.start_addr);
+  assign load_bytes = BYTE_POS_W'(cmd_load ? cmd.rec.piece_bytes : engine_cmd.rec.piece_bytes);
+
+  always_ff @(posedge clk) begin
+    if (cmd_load || engine_load) begin
+      payload_max_q    <= payload_max;
+      rcb_mask_q       <= rcb_mask;
+      piece_end_q      <= load_start + load_bytes;
+      chunk_limit_q    <= (load_start + payload_max) & rcb_mask;
+      piece_last_row_q <= SLOT_ROW_W'((BYTE_POS_W'(load_start[5:0]) + load_bytes -
+                                       BYTE_POS_W'(1)) >> 6);
+    end else if (piece_valid_q && !piece_done && hdr_push && !piece_hdr_done_q && !chunk_last) begin
+      chunk_limit_q <= (chunk_limit_q + payload_max_q) & rcb_mask_q;
+    end
   end
+
+  assign piece_end      = piece_end_q;
+  assign piece_last_row = piece_last_row_q;
+  assign chunk_limit    = chunk_limit_q;
+  assign chunk_last     = (piece_end <= chunk_limit);
+  assign chunk_end      = chunk_last ? piece_end : chunk_limit;
 
   // Completion header of the next chunk, or of the end of the request
   always_comb begin
@@ -355,7 +474,7 @@ module edy_cpl_rewrite
     // Rows for the engine need no room in the row queue, and the engine's own rows
     // need no bank
     if (piece_valid_q && piece_q.action == ACT_FORWARD && !piece_rows_done_q &&
-        (piece_to_engine_q || (32'(row_count) + 32'(read_valid_q) < ROW_DEPTH)) &&
+        (piece_to_engine_q || row_room_q) &&
         (piece_engine_q || !bank_busy_q[read_bank])) begin
       row_read = 1'b1;
     end
@@ -374,7 +493,7 @@ module edy_cpl_rewrite
   // Read row address
   assign read_bank = read_global_q[1:0];
   assign read_global_load = cmd_load || (row_read && !piece_done);
-  assign read_global_next = cmd_load ? global_row(trk_rw_cmd.slot, '0) : read_global_q + 1'b1;
+  assign read_global_next = cmd_load ? global_row(cmd.slot, '0) : read_global_q + 1'b1;
   assign read_global_after = read_global_load ? read_global_next : read_global_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -417,13 +536,13 @@ module edy_cpl_rewrite
       piece_first_q <= cmd_load;
       if (cmd_load) begin
         piece_valid_q     <= 1'b1;
-        piece_q           <= trk_rw_cmd;
+        piece_q           <= cmd;
         piece_engine_q    <= 1'b0;
-        piece_to_engine_q <= trk_rw_cmd.rec.engine && (trk_rw_cmd.action == ACT_FORWARD);
-        piece_pos_q       <= BYTE_POS_W'(trk_rw_cmd.rec.start_addr);
+        piece_to_engine_q <= cmd.rec.engine && (cmd.action == ACT_FORWARD);
+        piece_pos_q       <= BYTE_POS_W'(cmd.rec.start_addr);
         piece_row_q       <= '0;
-        piece_hdr_done_q  <= trk_rw_cmd.rec.engine && (trk_rw_cmd.action == ACT_FORWARD);
-        piece_rows_done_q <= (trk_rw_cmd.action != ACT_FORWARD);
+        piece_hdr_done_q  <= cmd.rec.engine && (cmd.action == ACT_FORWARD);
+        piece_rows_done_q <= (cmd.action != ACT_FORWARD);
         piece_tail_done_q <= 1'b0;
       end else if (engine_load) begin
         piece_valid_q     <= 1'b1;
@@ -458,6 +577,16 @@ module edy_cpl_rewrite
     end
   end
 
+  // Room for one more row in the row queue, counting the row read in this cycle, which
+  // enters the queue in the next. Registered, so the row read decision reads a flop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_room_q <= 1'b1;
+    end else begin
+      row_room_q <= (32'(row_count_next) + 32'(row_read) < ROW_DEPTH);
+    end
+  end
+
   // Row banks and fragments
   edy_cpl_rows #(
       .N_TAG(N_TAG)
@@ -467,13 +596,13 @@ module edy_cpl_rewrite
       .bank_write       (bank_write),
       .bank_addr_q      (bank_addr_q),
       .bank_write_data  (bank_write_data),
-      .frag_write_valid (trk_rw_wr.frag_valid),
-      .frag_write_tail  (trk_rw_wr.frag_tail),
-      .frag_write_slot  (TAG_IDX_W'(trk_rw_wr.frag_slot)),
-      .frag_write       (frag_write),
-      .head_frag_read   (cmd_load && trk_rw_cmd.head_frag),
-      .tail_frag_read   (cmd_load && trk_rw_cmd.tail_frag),
-      .frag_read_slot   (TAG_IDX_W'(trk_rw_cmd.slot)),
+      .frag_write_valid (frag_valid_q),
+      .frag_write_tail  (frag_tail_q),
+      .frag_write_slot  (frag_slot_q),
+      .frag_write       (frag_write_q),
+      .head_frag_read   (cmd_load && cmd.head_frag),
+      .tail_frag_read   (cmd_load && cmd.tail_frag),
+      .frag_read_slot   (TAG_IDX_W'(cmd.slot)),
       .piece_first_q    (piece_first_q),
       .piece_head_frag  (piece_q.head_frag),
       .piece_tail_frag  (piece_q.tail_frag),
@@ -491,27 +620,44 @@ module edy_cpl_rewrite
       .rw_tx_row        (rw_tx_row),
       .tx_rw_row_pop    (tx_rw_row_pop),
       .row_count        (row_count),
+      .row_count_next   (row_count_next),
       .rw_atm_data_valid(rw_atm_data_valid),
       .rw_atm_data      (rw_atm_data)
   );
 
-  // Header queue
-  edy_fifo #(
+  // Header queue, its head in flops
+  // Only the first head is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [1:0] hdr_head_valid;
+  cpl_out_t [1:0] hdr_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  edy_np_shift_fifo #(
       .WIDTH($bits(cpl_out_t)),
       .DEPTH(HDR_DEPTH)
   ) u_hdr_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_push (hdr_push),
-      .fifo_wdata(hdr_wdata),
-      .fifo_pop  (rw_tx_cpl_valid && tx_rw_cpl_ready),
-      .fifo_full (hdr_full),
-      .fifo_empty(hdr_empty),
-      .fifo_rdata(rw_tx_cpl),
-      .fifo_count(hdr_count)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .fifo_push      (hdr_push),
+      .fifo_wdata     (hdr_wdata),
+      .fifo_pop       ({1'b0, tx_rw_cpl_ready}),
+      .fifo_head_valid(hdr_head_valid),
+      .fifo_head      (hdr_head),
+      .fifo_count     (hdr_count),
+      .fifo_count_next(hdr_count_next)
   );
 
-  assign rw_tx_cpl_valid = !hdr_empty;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_full_q <= 1'b0;
+    end else begin
+      hdr_full_q <= (hdr_count_next == ($clog2(HDR_DEPTH + 1))'(HDR_DEPTH));
+    end
+  end
+
+  assign hdr_full        = hdr_full_q;
+  assign rw_tx_cpl_valid = hdr_head_valid[0];
+  assign rw_tx_cpl       = hdr_head[0];
 
   // Abort path
   edy_cpl_abort u_abort (

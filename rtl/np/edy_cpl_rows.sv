@@ -49,6 +49,7 @@ module edy_cpl_rows
     output row_t [ROWS_PER_SLOT-1:0] rw_tx_row,
     input  logic [ROWS_PER_SLOT-1:0] tx_rw_row_pop,
     output logic [  ROW_COUNT_W-1:0] row_count,
+    output logic [  ROW_COUNT_W-1:0] row_count_next,
 
     output logic      rw_atm_data_valid,
     output atm_data_t rw_atm_data
@@ -185,26 +186,39 @@ module edy_cpl_rows
     end
   end
 
-  // Row queue toward the egress. The egress's pop comes from a flop and counts as a ready,
-  // so only rows that are there leave.
-  edy_np_fifo2 #(
+  // Row queue toward the egress. Its two heads are flops. The egress's pop comes from a
+  // flop and counts as a ready, so only rows that are there leave.
+  edy_np_shift_fifo #(
       .WIDTH(ROW_W),
       .DEPTH(ROW_DEPTH)
   ) u_row_fifo (
       .clk            (clk),
       .rst_n          (rst_n),
-      .fifo_clear     (1'b0),
       .fifo_push      (read_valid_q && !read_to_engine_q),
       .fifo_wdata     (row_out),
       .fifo_pop       (tx_rw_row_pop & rw_tx_row_valid),
       .fifo_head_valid(rw_tx_row_valid),
       .fifo_head      (rw_tx_row),
-      .fifo_count     (row_count)
+      .fifo_count     (row_count),
+      .fifo_count_next(row_count_next)
   );
 
-  assign rw_atm_data_valid    = read_valid_q && read_to_engine_q;
-  assign rw_atm_data.lock_idx = read_lock_idx_q;
-  assign rw_atm_data.poisoned = read_poisoned_q;
-  assign rw_atm_data.row      = row_out;
+  // The row of an engine read is registered here, where the engine used to register it,
+  // so it leaves us from flops and reaches the engine in the same cycle as before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rw_atm_data_valid <= 1'b0;
+    end else begin
+      rw_atm_data_valid <= read_valid_q && read_to_engine_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q && read_to_engine_q) begin
+      rw_atm_data.lock_idx <= read_lock_idx_q;
+      rw_atm_data.poisoned <= read_poisoned_q;
+      rw_atm_data.row      <= row_out;
+    end
+  end
 
 endmodule

@@ -225,6 +225,7 @@ module edy_np_path
       .atm_rw_cpl_valid  (atm_rw_cpl_valid),
       .atm_rw_cpl        (atm_rw_cpl),
       .rw_atm_cpl_ready  (rw_atm_cpl_ready),
+      .err_rw_req_down   (err_trk_req_down),
       .cfg_rw_req        (cfg_req_q),
       .oqy_rw_seq_count  (oqy_trk_seq_count),
       .rw_tx_cpl_valid   (rw_tx_cpl_valid),

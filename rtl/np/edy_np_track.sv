@@ -347,21 +347,43 @@ module edy_np_track
       .trk_err_evt    (trk_err_evt)
   );
 
-  // The slot of the piece being rewritten stays taken until the rewriter has read its rows,
-  // because a reused tag would overwrite them while the egress holds the rewriter back
-  logic                 reading_valid_q;
-  logic [TAG_IDX_W-1:0] reading_tag_q;
+  // The slot of a forwarded piece stays taken until the rewriter has read its rows, because
+  // a reused tag would overwrite them while the egress holds the rewriter back. The
+  // rewriter keeps up to three forwarded pieces and reports them in order, a cycle after
+  // each is read, so we keep their tags in a short list and a flag per tag. At most four
+  // are outstanding, and the list has room for eight, so the entry at the write pointer is
+  // always free.
+  localparam int unsigned READING_DEPTH = 8;
+
+  logic [    N_TAG-1:0]                reading_q;
+  logic [READING_DEPTH-1:0][TAG_IDX_W-1:0] reading_list_q;
+  logic [            2:0]              reading_write_q;
+  logic [            2:0]              reading_read_q;
+  logic                                reading_push;
+
+  assign reading_push = svc_fire && svc_cmd.action == ACT_FORWARD;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reading_valid_q <= 1'b0;
-      reading_tag_q   <= '0;
-    end else if (svc_fire && svc_cmd.action == ACT_FORWARD) begin
-      reading_valid_q <= 1'b1;
-      reading_tag_q   <= svc_tag_q;
-    end else if (rw_trk_rows_read) begin
-      reading_valid_q <= 1'b0;
+      reading_q       <= '0;
+      reading_write_q <= '0;
+      reading_read_q  <= '0;
+    end else begin
+      if (rw_trk_rows_read) begin
+        reading_q[reading_list_q[reading_read_q]] <= 1'b0;
+        reading_read_q <= reading_read_q + 1'b1;
+      end
+      if (reading_push) begin
+        reading_q[svc_tag_q] <= 1'b1;
+        reading_write_q      <= reading_write_q + 1'b1;
+      end
     end
+  end
+
+  // The free entry at the write pointer takes the service stage's tag in every cycle, so
+  // the rewriter's ready reaches only the pointer
+  always_ff @(posedge clk) begin
+    reading_list_q[reading_write_q] <= svc_tag_q;
   end
 
   // A tag is quiet once served, its token passed, its rows read out, and no late
@@ -372,7 +394,7 @@ module edy_np_track
   always_comb begin
     for (int t = 0; t < N_TAG; t++) begin
       tag_quiet[t] = tag_alloc_q[t] && tag_served_q[t] && tag_passed_q[t] &&
-                     !(reading_valid_q && reading_tag_q == TAG_IDX_W'(t)) &&
+                     !reading_q[t] &&
                      (!tag_far_open_q[t] || tag_quar_q[t] == QUAR_DONE);
     end
   end
