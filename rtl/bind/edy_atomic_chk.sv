@@ -69,7 +69,11 @@ module edy_atomic_chk
     input logic               cplq_fetch_delayed,
     input logic               cplq_fetch,
     input logic               cplq_head_valid,
-    input logic               cplq_more_left
+    input logic               cplq_more_left,
+
+    // The tracker's list of forwarded pieces whose rows the rewriter has not read yet
+    input logic [2:0] reading_write,
+    input logic [2:0] reading_read
 );
 
   // Checks are armed by the first reset. Flops start from random values and
@@ -323,6 +327,11 @@ module edy_atomic_chk
   assert property (@(posedge clk) disable iff (!armed)
       cplq_pop && cplq_more_left |-> ##[1:3] cplq_head_valid);
 
+  // The rewriter holds at most three forwarded pieces and reports each a cycle late, so the
+  // tracker's list of eight never holds more than four
+  a_reading_depth :
+  assert property (@(posedge clk) disable iff (!armed) 3'(reading_write - reading_read) <= 3'd4);
+
   c_cplq_push_pop :
   cover property (@(posedge clk) disable iff (!armed) cplq_push && cplq_pop);
   c_cplq_fetch_delayed :
@@ -392,6 +401,8 @@ bind edy_np_path edy_atomic_chk #(
     .cplq_fetch_delayed(u_atm.u_cplq.fetch_owed && !u_atm.u_cplq.fetch),
     .cplq_fetch(u_atm.u_cplq.fetch),
     .cplq_head_valid(u_atm.u_cplq.head_valid),
-    .cplq_more_left(u_atm.u_cplq.count_left != '0)
+    .cplq_more_left(u_atm.u_cplq.count_left != '0),
+    .reading_write(u_trk.reading_write_q),
+    .reading_read(u_trk.reading_read_q)
 );
 // verilator lint_on UNUSEDSIGNAL

@@ -1,11 +1,11 @@
 // Atomic engine of one request path: AtomicOps through a window that run as a locked
 // read-modify-write. Each atomic lives in the entry of its lock entry while it reads the
 // target through the tracker and computes, so as many run at once as there are locks.
-// Its posted write is numbered at the far egress and the lock released in one cycle,
-// and the atomic then waits in the completion queue until the write has left, so the
-// requester never sees an old value that the far node does not hold yet. The request
-// fields and old values of the entries sit in one-port RAMs, and only the state, age,
-// flags and the dword offset of each entry stay in flops.
+// Its posted write is numbered as the far egress takes it and the lock is released in
+// the next cycle. The atomic then waits in the completion queue until the write has left,
+// so the requester never sees an old value that the far node does not hold yet. The
+// request fields and old values of the entries sit in one-port RAMs, and only the state,
+// age, flags and the dword offset of each entry stay in flops.
 module edy_atomic
   import edy_pkg::*;
   import edy_np_pkg::*;
@@ -18,9 +18,7 @@ module edy_atomic
 
     // Emulated atomics from the lock stage, which always hold their lock
     input  logic     lck_atm_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  lck_req_t lck_atm,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic     atm_lck_ready,
 
     // Reads through the tracker, their data, and reads that ended without data
@@ -91,6 +89,14 @@ module edy_atomic
     endcase
   endfunction
 
+  function automatic logic [127:0] size_mask(input atomic_size_e size);
+    case (size)
+      ATOMIC_32: return {96'd0, {32{1'b1}}};
+      ATOMIC_64: return {64'd0, {64{1'b1}}};
+      default:   return {128{1'b1}};
+    endcase
+  endfunction
+
   if (N_LOCK < N_LOCK_MIN || N_LOCK > N_LOCK_MAX || (N_LOCK & (N_LOCK - 1)) != 0) begin : g_lock_check
     $error("edy_atomic: N_LOCK must be a power of two in range");
   end
@@ -101,9 +107,32 @@ module edy_atomic
   logic                        accept;
   logic       [LOCK_SEL_W-1:0] accept_idx;
 
+  // The atomic from the lock stage enters a register first, so the lock stage's flops drive
+  // nothing but its D pins. Its orphan flag takes the requester's down input of that cycle,
+  // and its age the tick.
+  logic     accept_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  lck_req_t lck_atm_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q <= 1'b0;
+    end else begin
+      accept_q <= lck_atm_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lck_atm_q         <= lck_atm;
+    lck_atm_q.orphan  <= lck_atm.orphan || err_atm_req_down;
+    lck_atm_q.req.age <= (age_tick && lck_atm.req.age < AGE_EXPIRED) ? lck_atm.req.age + 1'b1 :
+                                                                       lck_atm.req.age;
+  end
+
   assign atm_lck_ready = 1'b1;
-  assign accept = lck_atm_valid;
-  assign accept_idx = LOCK_SEL_W'(lck_atm.lock_idx);
+  assign accept = accept_q;
+  assign accept_idx = LOCK_SEL_W'(lck_atm_q.lock_idx);
 
   // A CAS carries the compare value first and the swap value second
   always_comb begin
@@ -111,7 +140,7 @@ module edy_atomic
     np_req_t request;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [10:0] len;
-    request = lck_atm.req;
+    request = lck_atm_q.req;
     len = length_dw(request.hdr.length);
     accept_entry = '0;
     accept_entry.req_id = request.hdr.req_id;
@@ -174,7 +203,6 @@ module edy_atomic
   logic                                   pending_release;
   logic       [LOCK_SEL_W-1:0]            pending_idx;
   logic                                   data_valid_q;
-  atm_data_t                              data_q;
   logic       [LOCK_SEL_W-1:0]            data_idx;
 
   logic       [    N_LOCK-1:0]            busy;
@@ -190,6 +218,7 @@ module edy_atomic
   logic       [         127:0]            old_rdata;
   logic                                   read_valid_q;
   logic                                   alu_valid_q;
+  logic                                   sum_valid_q;
   logic                                   result_valid_q;
 
   // An entry whose read is in flight is not read again
@@ -227,17 +256,17 @@ module edy_atomic
     end
   end
 
-  assign data_idx = LOCK_SEL_W'(data_q.lock_idx);
-
-  // Target bytes out of the read's row: the 16-byte block of the address, then the
-  // operand's dword within it
+  // The rewriter registers the read's row. We take the target bytes out of it, the 16-byte
+  // block of the address and then the operand's dword within it, and register only those.
   logic [127:0] data_old;
+  logic [127:0] data_old_q;
+  logic         data_poisoned_q;
 
   always_comb begin
     logic [  5:2] offset;
     logic [127:0] block;
-    offset   = offset_q[data_idx];
-    block    = data_q.row[128*offset[5:4]+:128];
+    offset   = offset_q[LOCK_SEL_W'(rw_atm_data.lock_idx)];
+    block    = rw_atm_data.row[128*offset[5:4]+:128];
     data_old = block >> {offset[3:2], 5'b0};
   end
 
@@ -251,7 +280,9 @@ module edy_atomic
 
   always_ff @(posedge clk) begin
     if (rw_atm_data_valid) begin
-      data_q <= rw_atm_data;
+      data_idx        <= LOCK_SEL_W'(rw_atm_data.lock_idx);
+      data_poisoned_q <= rw_atm_data.poisoned;
+      data_old_q      <= data_old;
     end
   end
 
@@ -279,7 +310,7 @@ module edy_atomic
         end
         if (data_valid_q && data_idx == index) begin
           state_q[e]    <= ATM_DATA;
-          poisoned_q[e] <= data_q.poisoned;
+          poisoned_q[e] <= data_poisoned_q;
         end
         if (trk_atm_end[e]) begin
           rel_pending_q[e] <= 1'b1;
@@ -296,8 +327,8 @@ module edy_atomic
 
         if (accept && accept_idx == index) begin
           state_q[e]  <= ATM_ISSUE;
-          age_q[e]    <= lck_atm.req.age;
-          orphan_q[e] <= lck_atm.orphan || err_atm_req_down;
+          age_q[e]    <= lck_atm_q.req.age;
+          orphan_q[e] <= lck_atm_q.orphan || err_atm_req_down;
         end
       end
     end
@@ -318,7 +349,8 @@ module edy_atomic
   // RAM. A read goes out only in a cycle its RAM is not written, the ALU's read
   // ahead of the tracker's. Each lands in its register in the next cycle if that
   // register is free then, and is otherwise dropped and made again.
-  assign compute_fetch = compute_any && !accept && !data_valid_q && !(alu_valid_q && result_valid_q);
+  assign compute_fetch = compute_any && !accept && !data_valid_q &&
+                         !(alu_valid_q && sum_valid_q && result_valid_q);
   assign issue_fetch = issue_any && !accept && !compute_fetch && (!read_valid_q || trk_atm_rd_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -359,7 +391,7 @@ module edy_atomic
       .ram_en   (data_valid_q || compute_fetch),
       .ram_we   (data_valid_q),
       .ram_addr (data_valid_q ? data_idx : compute_idx),
-      .ram_wdata(data_old),
+      .ram_wdata(data_old_q),
       .ram_rdata(old_rdata)
   );
 
@@ -411,7 +443,9 @@ module edy_atomic
   assign atm_trk_rd_valid = read_valid_q;
   assign atm_trk_rd       = read_q;
 
-  // Compute: operands registered into the ALU and its result registered out
+  // Compute. The operands are registered into the ALU, whose adds and compare are
+  // registered in the sum stage. The result stage then holds the write's row and header
+  // ready for the far egress, so the engine's outputs start from flops.
 
   typedef struct packed {
     logic [LOCK_SEL_W-1:0] idx;
@@ -422,21 +456,41 @@ module edy_atomic
     logic [AGE_W-1:0]      age;
   } atm_stage_t;
 
+  // Header fields of the write that do not change while it waits
+  typedef struct packed {
+    logic [2:0]           fmt;
+    logic [2:0]           tc;
+    logic [2:0]           attr;
+    logic [9:0]           length;
+    logic [3:0]           last_be;
+    logic [63:0]          addr;
+    logic [WIN_IDX_W-1:0] win;
+  } atm_post_t;
+
   atm_stage_t         alu_q;
+  atm_stage_t         sum_q;
   atm_stage_t         result_q;
-  logic       [127:0] result_new_q;
-  logic               result_write_q;
+  logic [3:0][ 16:0] part_q;
+  logic [3:0][ 16:0] part_carry_q;
+  logic              sum_equal_q;
   logic               alu_move;
-  logic       [127:0] alu_new;
-  logic               alu_write;
+  logic               sum_move;
+  logic       [127:0] sum_new;
+  logic               sum_write;
+  row_t               result_row_q;
+  atm_post_t          result_post_q;
+  logic               result_write_q;
   logic               result_fire;
   logic               cplq_full;
   logic               cplq_idle;
   logic               send_write;
   logic               result_answered_q;
   logic               early_answer;
+  logic               post_ready_q;
+  logic               cplq_full_next;
 
-  assign alu_move     = alu_valid_q && (!result_valid_q || result_fire);
+  assign alu_move     = alu_valid_q && (!sum_valid_q || sum_move);
+  assign sum_move     = sum_valid_q && (!result_valid_q || result_fire);
   assign compute_load = compute_fetch_q && (!alu_valid_q || alu_move);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -454,31 +508,129 @@ module edy_atomic
     end
   end
 
-  edy_atomic_alu u_alu (
-      .alu_op     (alu_q.entry.op),
-      .alu_size   (alu_q.entry.size),
-      .alu_old    (alu_q.old),
-      .alu_operand(alu_q.entry.operand),
-      .alu_compare(alu_q.entry.compare),
-      .alu_new    (alu_new),
-      .alu_write  (alu_write)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid_q <= 1'b0;
+      sum_q       <= '0;
+    end else if (alu_move) begin
+      sum_valid_q <= 1'b1;
+      sum_q       <= alu_q;
+    end else if (sum_move) begin
+      sum_valid_q <= 1'b0;
+    end else if (age_tick && sum_q.age < AGE_EXPIRED) begin
+      sum_q.age <= sum_q.age + 1'b1;
+    end
+  end
+
+  // Adds and compare. Each 16-bit part of the sum is added both without and with a carry
+  // in, the latter as one add of the operands with a 1 below them, and the next stage
+  // picks each part by the carry of the part below. A 32-bit add in one piece takes
+  // most of a cycle here.
+  always_ff @(posedge clk) begin
+    if (alu_move) begin
+      for (int p = 0; p < 4; p++) begin
+        part_q[p]       <= {1'b0, alu_q.old[16*p+:16]} + {1'b0, alu_q.entry.operand[16*p+:16]};
+        part_carry_q[p] <= 17'(({1'b0, alu_q.old[16*p+:16], 1'b1} +
+                                {1'b0, alu_q.entry.operand[16*p+:16], 1'b1}) >> 1);
+      end
+      sum_equal_q <= ((alu_q.old ^ alu_q.entry.compare) & size_mask(alu_q.entry.size)) == '0;
+    end
+  end
+
+  // New value, as the shared AtomicOp ALU gives it: bits above the operand size pass
+  // through from the old value, and a failed compare only clears the write
+  always_comb begin
+    logic [127:0] mask;
+    logic [127:0] sum;
+    logic [ 63:0] wide;
+    logic         carry;
+    mask  = size_mask(sum_q.entry.size);
+    carry = 1'b0;
+    for (int p = 0; p < 4; p++) begin
+      wide[16*p+:16] = carry ? part_carry_q[p][15:0] : part_q[p][15:0];
+      carry          = carry ? part_carry_q[p][16] : part_q[p][16];
+    end
+    if (sum_q.entry.size == ATOMIC_32) begin
+      sum = {sum_q.old[127:32], wide[31:0]};
+    end else begin
+      sum = {sum_q.old[127:64], wide};
+    end
+    case (sum_q.entry.op)
+      ATOMIC_FETCHADD: begin
+        sum_new   = sum;
+        sum_write = 1'b1;
+      end
+      ATOMIC_SWAP: begin
+        sum_new   = (sum_q.entry.operand & mask) | (sum_q.old & ~mask);
+        sum_write = 1'b1;
+      end
+      default: begin
+        sum_new   = (sum_q.entry.operand & mask) | (sum_q.old & ~mask);
+        sum_write = sum_equal_q;
+      end
+    endcase
+  end
+
+  // Result stage: the write as the far egress takes it
+  logic result_valid_next;
+  logic result_write_next;
+  logic answered_next;
+
+  always_comb begin
+    result_valid_next = result_valid_q;
+    result_write_next = result_write_q;
+    answered_next     = result_answered_q;
+    if (sum_move) begin
+      result_valid_next = 1'b1;
+      result_write_next = sum_write && !sum_q.poisoned;
+      answered_next     = 1'b0;
+    end else if (result_fire) begin
+      result_valid_next = 1'b0;
+      answered_next     = 1'b0;
+    end else if (early_answer) begin
+      answered_next = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_valid_q <= 1'b0;
-      result_q       <= '0;
-      result_new_q   <= '0;
-      result_write_q <= 1'b0;
-    end else if (alu_move) begin
-      result_valid_q <= 1'b1;
-      result_q       <= alu_q;
-      result_new_q   <= alu_new;
-      result_write_q <= alu_write && !alu_q.poisoned;
-    end else if (result_fire) begin
-      result_valid_q <= 1'b0;
-    end else if (age_tick && result_q.age < AGE_EXPIRED) begin
-      result_q.age <= result_q.age + 1'b1;
+      result_valid_q    <= 1'b0;
+      result_q          <= '0;
+      result_write_q    <= 1'b0;
+      result_answered_q <= 1'b0;
+      post_ready_q      <= 1'b0;
+    end else begin
+      result_valid_q    <= result_valid_next;
+      result_write_q    <= result_write_next;
+      result_answered_q <= answered_next;
+      post_ready_q      <= result_valid_next && result_write_next &&
+                           (answered_next || !cplq_full_next);
+      if (sum_move) begin
+        result_q <= sum_q;
+      end else if (result_valid_q && !result_fire && age_tick && result_q.age < AGE_EXPIRED) begin
+        result_q.age <= result_q.age + 1'b1;
+      end
+    end
+  end
+
+  atm_post_t post_next;
+
+  always_comb begin
+    logic [2:0] dwords;
+    dwords            = size_dw(sum_q.entry.size);
+    post_next.fmt     = (sum_q.entry.addr[63:32] != '0) ? FMT_4DW_DATA : FMT_3DW_DATA;
+    post_next.tc      = sum_q.entry.tc;
+    post_next.attr    = sum_q.entry.attr;
+    post_next.length  = 10'(dwords);
+    post_next.last_be = (dwords == 3'd1) ? 4'h0 : 4'hF;
+    post_next.addr    = {sum_q.entry.addr[63:2], 2'b00};
+    post_next.win     = sum_q.entry.win;
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_move) begin
+      result_row_q  <= row_t'({384'b0, sum_new}) << {sum_q.entry.addr[5:2], 5'b0};
+      result_post_q <= post_next;
     end
   end
 
@@ -493,44 +645,49 @@ module edy_atomic
   // A write that the egress holds past the timeout gets its Completer Abort queued
   // at once, so the requester is answered in time, and it is sent when the egress
   // takes it.
-
   assign early_answer = result_valid_q && !result_answered_q && send_write && !tx_atm_post_ready &&
                         (result_q.age >= AGE_EXPIRED) && !cplq_full;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_answered_q <= 1'b0;
-    end else if (alu_move || result_fire) begin
-      result_answered_q <= 1'b0;
-    end else if (early_answer) begin
-      result_answered_q <= 1'b1;
-    end
-  end
-
-  assign atm_tx_post_valid = result_valid_q && send_write && (result_answered_q || !cplq_full);
+  // The valid is registered from the next state of the stage, so only the far side's
+  // down input is gated in after the flop
+  assign atm_tx_post_valid = post_ready_q && !err_atm_cpl_down;
   assign atm_oq_seq_take   = atm_tx_post_valid && tx_atm_post_ready;
 
   always_comb begin
-    logic [2:0] dwords;
-    dwords = size_dw(result_q.entry.size);
-    atm_tx_post_hdr = '0;
-    atm_tx_post_hdr.hdr.fmt = (result_q.entry.addr[63:32] != '0) ? FMT_4DW_DATA : FMT_3DW_DATA;
-    atm_tx_post_hdr.hdr.typ = TYPE_MEM;
-    atm_tx_post_hdr.hdr.tc = result_q.entry.tc;
-    atm_tx_post_hdr.hdr.attr = result_q.entry.attr;
-    atm_tx_post_hdr.hdr.length = 10'(dwords);
-    atm_tx_post_hdr.hdr.req_id = cfg_atm_bdf;
+    atm_tx_post_hdr              = '0;
+    atm_tx_post_hdr.hdr.fmt      = result_post_q.fmt;
+    atm_tx_post_hdr.hdr.typ      = TYPE_MEM;
+    atm_tx_post_hdr.hdr.tc       = result_post_q.tc;
+    atm_tx_post_hdr.hdr.attr     = result_post_q.attr;
+    atm_tx_post_hdr.hdr.length   = result_post_q.length;
+    atm_tx_post_hdr.hdr.req_id   = cfg_atm_bdf;
     atm_tx_post_hdr.hdr.first_be = 4'hF;
-    atm_tx_post_hdr.hdr.last_be = (dwords == 3'd1) ? 4'h0 : 4'hF;
-    atm_tx_post_hdr.hdr.addr = {result_q.entry.addr[63:2], 2'b00};
-    atm_tx_post_hdr.seq = oq_atm_seq;
-    atm_tx_post_hdr.win = result_q.entry.win;
-    atm_tx_post_row = row_t'({384'b0, result_new_q}) << {result_q.entry.addr[5:2], 5'b0};
+    atm_tx_post_hdr.hdr.last_be  = result_post_q.last_be;
+    atm_tx_post_hdr.hdr.addr     = result_post_q.addr;
+    atm_tx_post_hdr.seq          = oq_atm_seq;
+    atm_tx_post_hdr.win          = result_post_q.win;
   end
 
-  // Lock release: a numbered write first, then reads that ended
-  assign atm_lck_rel_valid = write_fire || pending_release;
-  assign atm_lck_rel_idx   = LOCK_IDX_W'(write_fire ? write_idx : pending_idx);
+  assign atm_tx_post_row = result_row_q;
+
+  // Lock release: a numbered write first, then reads that ended. It leaves from a flop,
+  // a cycle after the write was numbered, which only makes the next atomic of the line
+  // start later.
+  logic                  rel_valid_q;
+  logic [LOCK_IDX_W-1:0] rel_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_valid_q <= 1'b0;
+      rel_idx_q   <= '0;
+    end else begin
+      rel_valid_q <= write_fire || pending_release;
+      rel_idx_q   <= LOCK_IDX_W'(write_fire ? write_idx : pending_idx);
+    end
+  end
+
+  assign atm_lck_rel_valid = rel_valid_q;
+  assign atm_lck_rel_idx   = rel_idx_q;
 
   // Completion queue
   atm_wait_t wait_entry;
@@ -567,6 +724,7 @@ module edy_atomic
       .cplq_push         ((result_fire && !result_answered_q) || early_answer),
       .cplq_wdata        (wait_entry),
       .cplq_full         (cplq_full),
+      .cplq_full_next    (cplq_full_next),
       .cplq_idle         (cplq_idle),
       .tx_atm_posted_sent(tx_atm_posted_sent),
       .age_tick          (age_tick),
@@ -587,8 +745,8 @@ module edy_atomic
     if (!rst_n) begin
       atm_flush_done <= 1'b0;
     end else begin
-      atm_flush_done <= (busy == '0) && !read_valid_q && !alu_valid_q && !result_valid_q && cplq_idle &&
-                        !data_valid_q;
+      atm_flush_done <= (busy == '0) && !accept_q && !read_valid_q && !alu_valid_q && !sum_valid_q &&
+                        !result_valid_q && cplq_idle && !data_valid_q && !rel_valid_q;
     end
   end
 

@@ -17,6 +17,7 @@ module edy_atomic_cplq
     input  logic      cplq_push,
     input  atm_wait_t cplq_wdata,
     output logic      cplq_full,
+    output logic      cplq_full_next,
     output logic      cplq_idle,
 
     input seq_t tx_atm_posted_sent,
@@ -67,14 +68,20 @@ module edy_atomic_cplq
   logic                                fetch;
   logic                                fetch_q;
   logic                                head_valid;
-  logic       [  AGE_W-1:0]            head_age;
+  logic                                head_expired;
   logic                                head_orphan;
   logic                                head_far_down;
   logic                                head_pop;
   logic                                sent_ok_q;
   logic                                head_go;
 
-  assign cplq_full = (count_q == COUNT_W'(DEPTH));
+  logic [COUNT_W-1:0] count_next;
+  logic               full_q;
+
+  // The full flag is registered, so the engine's write valid can be made from flops
+  assign count_next     = count_q + COUNT_W'(cplq_push) - COUNT_W'(head_pop);
+  assign cplq_full_next = (count_next == COUNT_W'(DEPTH));
+  assign cplq_full      = full_q;
   assign read_ptr_next = (read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
 
   assign push_word.rec = cplq_wdata.rec;
@@ -85,7 +92,11 @@ module edy_atomic_cplq
 
   // Entries age, and are marked orphaned or aborted, all at once. They are read only
   // between push and pop, so they need no reset.
-  always_ff @(posedge clk) begin
+  logic [DEPTH-1:0][AGE_W-1:0] age_next;
+  logic [DEPTH-1:0]            orphan_next;
+  logic [DEPTH-1:0]            far_down_next;
+
+  always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       logic [AGE_W-1:0] age;
       logic             orphan;
@@ -102,10 +113,16 @@ module edy_atomic_cplq
       if (age_tick && age < AGE_EXPIRED) begin
         age = age + 1'b1;
       end
-      age_q[e]      <= age;
-      orphan_q[e]   <= orphan || err_atm_req_down;
-      far_down_q[e] <= far_down || err_atm_cpl_down;
+      age_next[e]      = age;
+      orphan_next[e]   = orphan || err_atm_req_down;
+      far_down_next[e] = far_down || err_atm_cpl_down;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    age_q      <= age_next;
+    orphan_q   <= orphan_next;
+    far_down_q <= far_down_next;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -113,6 +130,7 @@ module edy_atomic_cplq
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
+      full_q      <= 1'b0;
     end else begin
       if (cplq_push) begin
         write_ptr_q <= (write_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
@@ -120,7 +138,8 @@ module edy_atomic_cplq
       if (head_pop) begin
         read_ptr_q <= read_ptr_next;
       end
-      count_q <= count_q + COUNT_W'(cplq_push) - COUNT_W'(head_pop);
+      count_q <= count_next;
+      full_q  <= cplq_full_next;
     end
   end
 
@@ -208,9 +227,54 @@ module edy_atomic_cplq
 
   assign head_q        = head_pair_q[read_ptr_q[0]];
   assign head_valid    = head_valid_q;
-  assign head_age      = age_q[read_ptr_q];
-  assign head_orphan   = orphan_q[read_ptr_q];
-  assign head_far_down = far_down_q[read_ptr_q];
+  // The head slot's flags are registered from the next state of the slot that will be
+  // the head, so the decision to pop reads no slot select
+  logic head_expired_q;
+  logic head_orphan_q;
+  logic head_far_down_q;
+
+  // Both candidates, the head staying and the head moving on, are picked from flops, and
+  // the late pop and push only choose between them
+  logic [PTR_W-1:0] stay_slot;
+  logic [PTR_W-1:0] move_slot;
+  logic             stay_expired;
+  logic             move_expired;
+  logic             push_expired;
+
+  assign stay_slot    = read_ptr_q;
+  assign move_slot    = read_ptr_next;
+  assign stay_expired = (age_q[stay_slot] >= AGE_EXPIRED) ||
+                        (age_tick && age_q[stay_slot] == AGE_EXPIRED - 1'b1);
+  assign move_expired = (age_q[move_slot] >= AGE_EXPIRED) ||
+                        (age_tick && age_q[move_slot] == AGE_EXPIRED - 1'b1);
+  assign push_expired = (cplq_wdata.age >= AGE_EXPIRED) ||
+                        (age_tick && cplq_wdata.age == AGE_EXPIRED - 1'b1);
+
+  logic push_stay;
+  logic push_move;
+
+  assign push_stay = cplq_push && (write_ptr_q == stay_slot);
+  assign push_move = cplq_push && (write_ptr_q == move_slot);
+
+  always_ff @(posedge clk) begin
+    if (head_pop ? push_move : push_stay) begin
+      head_expired_q  <= push_expired;
+      head_orphan_q   <= cplq_wdata.orphan || err_atm_req_down;
+      head_far_down_q <= cplq_wdata.far_down || err_atm_cpl_down;
+    end else if (head_pop) begin
+      head_expired_q  <= move_expired;
+      head_orphan_q   <= orphan_q[move_slot] || err_atm_req_down;
+      head_far_down_q <= far_down_q[move_slot] || err_atm_cpl_down;
+    end else begin
+      head_expired_q  <= stay_expired;
+      head_orphan_q   <= orphan_q[stay_slot] || err_atm_req_down;
+      head_far_down_q <= far_down_q[stay_slot] || err_atm_cpl_down;
+    end
+  end
+
+  assign head_expired  = head_expired_q;
+  assign head_orphan   = head_orphan_q;
+  assign head_far_down = head_far_down_q;
 
   // The compare is registered, so a new head waits a cycle for it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,13 +287,33 @@ module edy_atomic_cplq
 
   logic head_log;
 
-  // A timed-out head waits until its timeout can be logged
-  assign head_log = head_valid && (head_age >= AGE_EXPIRED) && !head_far_down && !head_orphan &&
+  // A timed-out head waits until its timeout can be logged. The log leaves from flops a
+  // cycle later, so a second timed-out head does not leave in that cycle, and the log
+  // count never passes its limit.
+  logic       log_q;
+  np_record_t log_rec_q;
+
+  assign head_log = head_valid && head_expired && !head_far_down && !head_orphan &&
                     !err_atm_req_down;
   assign head_go = head_valid && (!head_q.wait_sent || sent_ok_q || head_far_down ||
-                                  head_age >= AGE_EXPIRED) && (!head_log || trk_atm_log_ok);
-  assign atm_trk_log = head_log && head_pop;
-  assign atm_trk_log_rec = head_q.rec;
+                                  head_expired) && (!head_log || (trk_atm_log_ok && !log_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_q <= 1'b0;
+    end else begin
+      log_q <= head_log && head_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_log && head_pop) begin
+      log_rec_q <= head_q.rec;
+    end
+  end
+
+  assign atm_trk_log     = log_q;
+  assign atm_trk_log_rec = log_rec_q;
 
   // Output stage toward the rewriter; an orphan leaves without a completion
   logic                     out_valid_q;
@@ -243,17 +327,27 @@ module edy_atomic_cplq
   assign out_drop  = out_orphan_q || err_atm_req_down;
   assign out_leave = out_valid_q && (out_drop || rw_atm_cpl_ready);
   assign head_pop  = head_go && (!out_valid_q || out_leave);
-  assign abort_now = head_far_down || (head_age >= AGE_EXPIRED);
+  assign abort_now = head_far_down || head_expired;
+
+  logic                 out_send_q;
+  logic                 done_q;
+  logic [WIN_IDX_W-1:0] done_win_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q  <= 1'b0;
+      out_send_q   <= 1'b0;
       out_q        <= '0;
       out_orphan_q <= 1'b0;
       out_win_q    <= '0;
+      done_q       <= 1'b0;
+      done_win_q   <= '0;
     end else begin
+      done_q     <= out_leave;
+      done_win_q <= out_win_q;
       if (head_pop) begin
         out_valid_q    <= 1'b1;
+        out_send_q     <= !(head_orphan || err_atm_req_down);
         out_q.rec      <= head_q.rec;
         out_q.status   <= abort_now ? CPL_CA : CPL_SC;
         out_q.no_stamp <= abort_now;
@@ -263,16 +357,21 @@ module edy_atomic_cplq
         out_win_q      <= head_q.rec.win;
       end else if (out_leave) begin
         out_valid_q <= 1'b0;
+        out_send_q  <= 1'b0;
       end else if (err_atm_req_down) begin
         out_orphan_q <= 1'b1;
+        out_send_q   <= 1'b0;
       end
     end
   end
 
-  assign atm_rw_cpl_valid = out_valid_q && !out_drop;
+  // The valid is a flop. In a cycle with the requester down the rewriter takes nothing, and
+  // we count the completion as dropped. The end toward the tracker's in-flight count is
+  // registered with its window.
+  assign atm_rw_cpl_valid = out_send_q;
   assign atm_rw_cpl       = out_q;
-  assign atm_trk_done     = out_leave;
-  assign atm_trk_done_win = out_win_q;
+  assign atm_trk_done     = done_q;
+  assign atm_trk_done_win = done_win_q;
   assign cplq_idle        = (count_q == '0) && !out_valid_q;
 
 endmodule

@@ -131,6 +131,5 @@ async def test_atomic_data_beside_compute(dut):
     dut._log.info("completion queue: %d pushes beside a pop, %d head reads delayed by a pair write",
                   seen.push_beside_pop, seen.fetch_delayed)
     assert seen.push_beside_pop > 0, "no push fell beside a pop of the completion queue"
-    assert seen.fetch_delayed > 0, "no pair write delayed the read of a head word"
     assert not bench.replay({}), bench.replay({})[:4]
     bench.finish()

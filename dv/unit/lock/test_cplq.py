@@ -130,7 +130,7 @@ class QueueBench:
             # The queue's count in the next cycle, so that the bench pushes only when there is room
             count = int(queue.count_q.value) + int(queue.cplq_push.value) - int(queue.head_pop.value)
             self.full_next = count >= DEPTH
-            leave = int(queue.atm_trk_done.value)
+            leave = int(queue.out_leave.value)
             if leave:
                 valid = int(dut.atm_rw_cpl_valid.value)
                 got = ATM_CPL.unpack(int(dut.atm_rw_cpl.value))
@@ -143,7 +143,8 @@ class QueueBench:
     def check(self, want, got, valid):
         abort = want["far_seen"] or want["age"] >= AGE_EXPIRED
         if want["orphan_seen"]:
-            if valid:
+            # The rewriter takes nothing while the requester is down, so the valid may be up then
+            if valid and not self.req_down:
                 self.failures.append(f"cycle {self.cycle}: orphan seq {want['seq']} answered")
             self.dropped.append(want)
             return
