@@ -24,7 +24,6 @@ module edy_lock_chk
     input logic                       lck_flush_done,
 
     // Internals
-    input logic                                        running_q,
     input logic                                        far_down_q,
     input logic                                        in_room,
     input logic    [           N_LOCK-1:0]             lock_valid_q,
@@ -69,6 +68,14 @@ module edy_lock_chk
   end
 
   assign armed = rst_n && reset_seen_q;
+
+  // First cycle out of reset
+  logic running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
 
   // Requests inside, found by requester ID, tag and line. A requester keeps
   // its tags unique among its outstanding requests, but after its link drops
@@ -301,6 +308,10 @@ module edy_lock_chk
   assert property (@(posedge clk) disable iff (!armed) !running_q |-> !lck_oq_np_ready);
   a_ready_full :
   assert property (@(posedge clk) disable iff (!armed) !in_room |-> !lck_oq_np_ready);
+  // The registered ready equals the ring's room in the same cycle
+  a_ready_registered :
+  assert property (@(posedge clk) disable iff (!armed)
+      lck_oq_np_ready == (running_q && in_room));
   a_locked_atomic :
   assert property (@(posedge clk) disable iff (!armed)
       lck_trk_np_valid && lck_trk_np.locked |->
@@ -529,9 +540,8 @@ bind edy_lock edy_lock_chk #(
     .rel_lck_idx(rel_lck_idx),
     .err_lck_req_down(err_lck_req_down),
     .lck_flush_done(lck_flush_done),
-    .running_q(running_q),
     .far_down_q(far_down_q),
-    .in_room(in_room),
+    .in_room(u_in.used < 3'd3),
     .lock_valid_q(lock_valid_q),
     .lock_line_q(lock_line_q),
     .lock_pick_q(lock_pick_q),

@@ -63,16 +63,12 @@ module edy_lock
     return (tick && (age != AGE_EXPIRED)) ? age + 1'b1 : age;
   endfunction
 
-  // Nothing is taken before the first cycle out of reset
-  logic running_q;
   logic far_down_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q  <= 1'b0;
       far_down_q <= 1'b0;
     end else begin
-      running_q  <= 1'b1;
       far_down_q <= err_lck_far_down;
     end
   end
@@ -89,7 +85,8 @@ module edy_lock
 
   // Input ring and the decision stage's request
   logic                  in_push;
-  logic                  in_room;
+  logic                  in_room_next;
+  logic                  in_ready_q;
   logic                  in_valid;
   line_t                 head_line;
   tlp_kind_e             head_kind;
@@ -103,7 +100,17 @@ module edy_lock
   logic                  dec_load;
   logic                  dec_leave;
 
-  assign lck_oq_np_ready = running_q && in_room;
+  // The ready leaves a flop. It is made from the ring's next count, and its reset keeps it
+  // low in the first cycle after reset, so nothing is taken then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ready_q <= 1'b0;
+    end else begin
+      in_ready_q <= in_room_next;
+    end
+  end
+
+  assign lck_oq_np_ready = in_ready_q;
   assign in_push = oq_lck_np_valid && lck_oq_np_ready;
 
   // Orphans in the crossing queue. It holds at most NPH_ADV requests, because
@@ -139,7 +146,7 @@ module edy_lock
       .in_push          (in_push),
       .in_wdata         (oq_lck_np),
       .in_orphan        (in_orphan),
-      .in_room          (in_room),
+      .in_room_next     (in_room_next),
       .in_req_down      (err_lck_req_down),
       .in_head_valid    (in_valid),
       .in_head_line     (head_line),

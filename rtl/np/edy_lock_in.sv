@@ -12,7 +12,7 @@ module edy_lock_in
     input  logic    in_push,
     input  np_req_t in_wdata,
     input  logic    in_orphan,
-    output logic    in_room,
+    output logic    in_room_next,
 
     // every entry becomes an orphan while the requester is down
     input logic in_req_down,
@@ -74,7 +74,7 @@ module edy_lock_in
     end
   end
 
-  assign in_room = (used < 3'd3);
+  assign in_room_next = ((used + 3'(in_push) - 3'(in_leave)) < 3'd3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
