@@ -48,9 +48,27 @@ module edy_np_log
   err_evt_t                               split_evt;
   err_evt_t                               atm_evt;
 
-  assign svc_log_full   = (pending_q[0] == PENDING_MAX);
-  assign split_log_ok   = (pending_q[1] != PENDING_MAX);
-  assign trk_atm_log_ok = (pending_q[2] != PENDING_MAX);
+  logic [N_SOURCE-1:0][PENDING_W-1:0] pending_up;
+  logic [N_SOURCE-1:0][PENDING_W-1:0] pending_down;
+  logic [N_SOURCE-1:0]                pending_one;
+  logic [N_SOURCE-1:0]                pending_max;
+  logic [N_SOURCE-1:0]                pending_below_max;
+  logic [N_SOURCE-1:0]                full_q;
+
+  always_comb begin
+    for (int k = 0; k < N_SOURCE; k++) begin
+      pending_up[k]        = pending_q[k] + 1'b1;
+      pending_down[k]      = pending_q[k] - 1'b1;
+      pending_one[k]       = (pending_q[k] == PENDING_W'(1));
+      pending_max[k]       = (pending_q[k] == PENDING_MAX);
+      pending_below_max[k] = (pending_q[k] == PENDING_MAX - 1'b1);
+    end
+  end
+
+  // The full flags are registered with the counts, so the sources read flops
+  assign svc_log_full   = full_q[0];
+  assign split_log_ok   = !full_q[1];
+  assign trk_atm_log_ok = !full_q[2];
 
   always_comb begin
     split_evt                = '0;
@@ -77,16 +95,19 @@ module edy_np_log
     if (!rst_n) begin
       trk_err_evt <= '0;
       pending_q   <= '0;
+      full_q      <= '0;
       held_evt_q  <= '0;
     end else begin
       logic [1:0] free;
       free = {!lane_evt[1].valid, !lane_evt[0].valid};
       trk_err_evt <= lane_evt;
 
-      // Pending logs fill the free lanes, lane 1 first, one per source
+      // Pending logs fill the free lanes, lane 1 first, one per source. The count's
+      // step up and step down are worked out from the flops beside the lane choice,
+      // which then only selects one of them.
       for (int k = 0; k < N_SOURCE; k++) begin
-        logic                 taken;
-        logic [PENDING_W-1:0] left;
+        logic taken;
+        logic empty_after;
         taken = 1'b0;
         if (pending_q[k] != '0 && free[1]) begin
           trk_err_evt[1] <= held_evt_q[k];
@@ -97,9 +118,22 @@ module edy_np_log
           free[0] = 1'b0;
           taken   = 1'b1;
         end
-        left = pending_q[k] - PENDING_W'(taken);
-        pending_q[k] <= left + PENDING_W'(log_new[k]);
-        if (log_new[k] && left == '0) begin
+        case ({taken, log_new[k]})
+          2'b10: begin
+            pending_q[k] <= pending_down[k];
+            full_q[k]    <= 1'b0;
+          end
+          2'b01: begin
+            pending_q[k] <= pending_up[k];
+            full_q[k]    <= pending_below_max[k];
+          end
+          default: begin
+            pending_q[k] <= pending_q[k];
+            full_q[k]    <= pending_max[k];
+          end
+        endcase
+        empty_after = pending_one[k] ? taken : (pending_q[k] == '0);
+        if (log_new[k] && empty_after) begin
           held_evt_q[k] <= new_evt[k];
         end
       end
