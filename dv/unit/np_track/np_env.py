@@ -103,6 +103,8 @@ class Bench:
         self.np_ready_prob = 1.0
         self.cpl_ready_prob = 1.0
         self.row_pop_prob = 1.0
+        # The egress's pop counts as a ready: it may be high with no row there
+        self.row_pop_ready = False
         self.abort_ready_prob = 1.0
         self.idle_prob = 0.0
         self.check_pieces = True
@@ -343,11 +345,14 @@ class Bench:
         row_valid = int(dut.rw_tx_row_valid.value)
         owed = self.rows_owed()
         pops = 0
+        pop_mask = 0
         if self.rng.random() < self.row_pop_prob:
             for k in range(2):
+                if owed > k and (row_valid >> k & 1 or self.row_pop_ready):
+                    pop_mask |= 1 << k
                 if row_valid >> k & 1 and owed > k:
                     pops += 1
-        dut.tx_rw_row_pop.value = (1 << pops) - 1
+        dut.tx_rw_row_pop.value = pop_mask
 
         if self.reg_request is not None:
             dut.regs_trk_req.value = REG_REQ.pack(dict(valid=1, addr=self.reg_request[0],

@@ -60,6 +60,23 @@ async def test_reads_basic(dut):
 
 
 @np_test
+async def test_row_pop_as_ready(dut):
+    """The egress holds its row pop high whenever it owes rows, whether or not the rewriter has
+    them yet, and also takes completion headers only now and then."""
+    bench = Bench(dut, seed=13, n_tag=N_TAG)
+    bench.row_pop_ready = True
+    bench.cpl_ready_prob = 0.5
+    await bench.reset()
+    for _ in range(60):
+        len_dw = bench.rng.choice((1, 3, 16, 17, 32, 64, 100, 128, 256))
+        bench.add_read(*random_read(bench, len_dw))
+    assert await bench.run_until(bench.all_done, 20000), "reads did not finish"
+    await bench.run(20)
+    bench.finish()
+    assert not bench.events, f"unexpected error events {bench.events[:4]}"
+
+
+@np_test
 async def test_reads_every_size(dut):
     """Every length from 1 DW to 4 KiB, under four settings of max payload, max read request and
     RCB, with backpressure, idle beats and posted writes mixed into the completion stream."""
