@@ -4,9 +4,9 @@ Atomic engine
 Each request path has one atomic engine (``edy_atomic``) inside ``edy_np_path``. It runs
 the AtomicOps through a window that cannot go to the far host as AtomicOps, because the
 window or lookup entry is marked fabric-only or the far side's AtomicOp Requester Enable
-is clear. It reads the target through the tracker, computes the new value with the shared
-ALU (``edy_atomic_alu``), writes it with a posted write through the far egress and answers
-the requester with the old value through the completion rewriter.
+is clear. It reads the target through the tracker, computes the new value, writes it with a
+posted write through the far egress and answers the requester with the old value through the
+completion rewriter.
 
 Where an atomic goes
 --------------------
@@ -129,15 +129,30 @@ requester's ID and tag in its record, the request's TC, attributes and age, and 
 that marks it as the engine's. It enters the splitter ahead of the lock stage's requests,
 takes a tag from the common pool and is stamped when the splitter issues it. When the
 read has landed, the tracker hands its piece to the rewriter as usual, and the rewriter
-sends the row to the engine instead of the egress. The engine registers the row and takes
-the operand out of it by the address bits 5 to 2.
+registers the row for the engine instead of sending it to the egress. The engine takes the
+operand out of the registered row by the address bits 5 to 2 and registers only that value,
+which it writes into the old-value RAM in the next cycle.
 
-The ALU has a register on each side. Its result goes to the far egress's atomic port as a
-posted write of the operand size, every byte enabled, with the bridge's requester ID on the
-far side, tag 0, the request's TC and attributes, and a 3DW or 4DW header by address. The
-row is in address-aligned format. In the cycle the egress takes the write,
-``atm_oq_seq_take`` tells the ordering queue to give it the number ``oq_atm_seq``, and the
-engine releases the lock entry on ``rel_lck_valid[1]``. A failed CAS and poisoned read data
+The computation takes three stages. The ALU stage holds the operands and the old value as
+they come out of the RAMs. The sum stage registers the adds and the compare: each 16-bit part
+of a FetchAdd sum, added both without and with a carry in, and the masked compare of a CAS.
+The result stage picks each part by the carry of the part below, forms the new value as the
+shared ALU (``edy_atomic_alu``) would, and registers it, placed in its row, with the write's
+header, so the engine's outputs toward the far egress leave flops. A 32-bit add in one piece
+takes most of a cycle at this clock, which is why the adds are cut into parts and the selects
+wait for the next stage. Each stage moves when the one after it is free or leaving, so one
+atomic per cycle can pass.
+
+The result goes to the far egress's atomic port as a posted write of the operand size, every
+byte enabled, with the bridge's requester ID on the far side, tag 0, the request's TC and
+attributes, and a 3DW or 4DW header by address. The row is in address-aligned format. Its valid
+is registered from the next state of the result stage and the completion queue's full flag,
+and only the far side's down input is gated in behind the flop. In the cycle the egress takes
+the write, ``atm_oq_seq_take`` tells the ordering queue to give it the number ``oq_atm_seq``,
+which passes through the engine as a wire. The engine releases the lock entry on
+``rel_lck_valid[1]`` one cycle later, from a flop. The release only has to come after the
+numbering, because the next atomic of the line is stamped when its read issues, so the later
+release costs that atomic a cycle and changes no order. A failed CAS and poisoned read data
 write nothing and release in the same way.
 
 After the release the atomic waits in the completion queue (``edy_atomic_cplq``), which
@@ -159,8 +174,8 @@ Completion queue in RAM
 
 A queue entry is 242 bits wide, so a queue of 32 entries holds 7,744 bits and one of
 64 entries 15,488. Only the head is read, so the fields written once at the push sit in
-a one-port RAM behind ``edy_ram_sp``, indexed by the queue slot, and the fields that
-change in every entry at once stay in flops.
+a one-port RAM behind ``edy_ram_sp``, and the fields that change in every entry at once stay in
+flops.
 
 .. list-table::
    :header-rows: 1
@@ -174,24 +189,42 @@ change in every entry at once stay in flops.
    * - completion record, old value, poison flag, the flag that the atomic waits for
        its write, and the write's number (236 bits)
      - RAM
-     - written at the push, read once when the slot becomes the head
+     - written at the push, read once when the slot's word reaches the head
 
-The head's RAM word is read ahead into a staging register, and the head is valid only
-while that register holds it. When the head leaves, the RAM is read at the next slot in
-the same cycle and the new head is staged one cycle later. The registered compare of the
-head's number also takes a cycle, so a head that waits for its write leaves two cycles
-after the one before it, as with flops. A push cannot wait, so it takes the RAM port
-first. A read of the next head that meets a push goes out one cycle later, so that head
-leaves one cycle late. A push into a queue that is empty, or that empties in the same
-cycle, is staged straight from the pushed data, because its RAM word is only being
-written then.
+A push cannot wait, and a queue that serves each push before a read of its next head lets a
+steady run of pushes hold the head back by a cycle per push. At 64 entries that is up to about
+64 cycles on the answer to a timed-out or aborted atomic. We therefore store two slots in one
+RAM word, slot ``2k`` in the low half of word ``k`` and slot ``2k + 1`` in the high half. An
+even push waits in a register until its odd partner comes, and the odd push writes both halves
+in one access, so pushes use the RAM port at most every other cycle. A read of the head's word
+that meets such a pair write goes out in the next cycle, where the push is even and writes
+nothing.
 
-For example, with the head in slot 5 and slots 6 and 7 waiting, the head leaves in the
-cycle that the engine pushes into slot 0. The push writes slot 0, the read of slot 6 goes
-out in the next cycle, and slot 6 is staged in the cycle after that.
+The head register holds the whole word of the head, with a flag per half. When the head leaves
+an even slot, the odd slot is already there and becomes the head in the next cycle without a
+read. When it leaves an odd slot, the next word is taken from the RAM if both of its slots were
+pushed earlier, from the even register if only its even slot was, and otherwise from the pushes
+themselves: a push that falls in the head's word is written into the head register in the cycle
+it arrives. The data of a read is in the head register one cycle after the read. The registered
+compare of the head's number takes a cycle too, so a head that waits for its write leaves two
+cycles after the one before it. A head that does not wait can leave in the cycle after the one
+before it if it was already in the head register.
 
-At 8 entries the RAM (1,888 bits) is kept in flops by the wrapper, and at 32 and 64
-entries it is built from macros.
+For example, with the head in slot 5 and slots 6 to 10 waiting, the head leaves in the cycle that
+the engine pushes into slot 11. That push writes word 5 (slots 10 and 11), so the read of word 3
+(slots 6 and 7) goes out in the next cycle, and slot 6 is the head in the cycle after. When slot 6
+leaves, slot 7 is the head at once.
+
+A new head is held at most three cycles after the one before it left, whatever the pushes do,
+and so a full queue toward a side that went down is answered within about two cycles per entry.
+The full flag of the queue is registered, so the engine's write valid can be made from flops.
+The head's age, orphan and far-down flags are registered too, from the flags of the slot that
+will be the head in the next cycle, so the decision to let the head leave reads no slot select.
+The valid toward the rewriter is a flop, and in a cycle with the requester down the rewriter
+takes nothing while the queue counts the completion as dropped.
+
+At 8 entries the RAM (4 words of 472 bits) is kept in flops by the wrapper, and at 32 and 64
+entries it is built from macros, two 64 by 256 macros side by side.
 
 Errors
 ------
@@ -231,7 +264,8 @@ Ports
      - Meaning
    * - ``lck_atm_valid``, ``lck_atm``
      - in
-     - Emulated atomic leaving the lock stage. Always taken, because its entry is free.
+     - Emulated atomic leaving the lock stage. Always taken, because its entry is free. The
+       engine registers it and takes it into its entry in the next cycle.
    * - ``atm_trk_rd_valid``, ``atm_trk_rd``, ``trk_atm_rd_ready``
      - out
      - Reads toward the splitter
@@ -252,14 +286,21 @@ Ports
      - Posted count sent by the far egress
    * - ``atm_lck_rel_valid``, ``atm_lck_rel_idx``
      - out
-     - Lock release, at most one per cycle
+     - Lock release, at most one per cycle, from flops
    * - ``atm_rw_cpl_valid``, ``atm_rw_cpl``, ``rw_atm_cpl_ready``
      - out
-     - Completions toward the rewriter, which takes them when the tracker has nothing for it,
-       or every other time when both wait
+     - Completions toward the rewriter. The rewriter keeps two of them in flops, so its ready
+       is a flop, and hands them on when the tracker has nothing for it, or every other time
+       when both wait.
    * - ``atm_trk_done``, ``atm_trk_done_win``
      - out
-     - An atomic finished toward its requester, for the window's in-flight count
+     - An atomic finished toward its requester, for the window's in-flight count, from flops a
+       cycle after it left the queue
+   * - ``atm_trk_log``, ``atm_trk_log_rec``, ``trk_atm_log_ok``
+     - out, out, in
+     - Timeout of an atomic whose data had arrived, for the tracker's log, from flops a cycle
+       after its completion left the queue. A second timed-out atomic does not leave in that
+       cycle, so the tracker's count of pending logs cannot pass its limit.
 
 Verification
 ------------
@@ -295,7 +336,37 @@ memory afterwards against the testbench's own AtomicOp model.
        again
 
 Both tests also count the cycles in which a push meets a pop of the completion queue and
-those in which a push delays the read of the next head, and fail if either count is zero.
+those in which a pair write delays the read of a head word. Both fail if no push met a pop,
+and the first also fails if no pair write delayed a read.
+
+The completion queue also has a testbench of its own (``make -C dv/unit/lock cplq``, 64
+entries). It drives pushes, the far egress's sent count, the rewriter's ready and both down
+inputs directly, and checks every completion (record, old value, status, poison) or its drop
+against its own copy of what was pushed. It also measures, after every head that leaves with
+more queued, the cycles until the next head is held, and fails past three. The checker asserts
+the same two rules at the request path: a head read waits at most one cycle for a pair write
+(``a_cplq_fetch_wait``), and a new head is held within three cycles (``a_cplq_next_head``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``test_cplq_back_to_back``
+     - a push in every cycle and a rewriter that takes every completion, which must leave at
+       one per cycle
+   * - ``test_cplq_push_beside_last_pop``
+     - pushes one to four cycles apart, so a push meets the pop of the only entry
+   * - ``test_cplq_head_delay_under_push_run``
+     - half the queue waiting for its writes, then a push in every cycle while the writes
+       leave one per two cycles
+   * - ``test_cplq_far_down_full_queue``
+     - a full queue whose writes never leave, pushes going on, and the far side going down:
+       every atomic queued at that moment is answered within ``2 * DEPTH + 16`` cycles
+   * - ``test_cplq_backpressure_random``
+     - random pushes, late writes and a rewriter that takes a third of the time
+   * - ``test_cplq_requester_down_stage_full``
+     - the requester going down while the output stage holds a completion and more wait
 
 Results
 -------
@@ -308,15 +379,26 @@ Results
      - Result
    * - RAM tests in ``dv/unit/lock`` (``make -C dv/unit/lock atomic``)
      - 2 of 2 pass
+   * - completion queue tests (``make -C dv/unit/lock cplq``, 64 entries)
+     - 6 of 6 pass. A new head is held at most 3 cycles after the one before it left, also
+       with a push in every cycle. A full queue whose writes never leave is answered 96 cycles
+       after the far side goes down (bound 144).
+   * - the same queue tests on the queue that served a push before a head read
+     - the push run test fails, with a head held back 34 cycles
    * - synthesis of ``edy_atomic`` alone, 32 entries, slow corner, worst slack with ideal
-       clocks before repair (``make synth SYNTH_TOP=edy_atomic``)
-     - -136 ps (42,000 cells, 13,470 flops, entry RAM in two 64 by 256 macros), +5 ps by
-       the layout estimate
-   * - the same before the entries moved into RAM
-     - -9 ps (74,200 cells, 24,690 flops), +19 ps by the layout estimate
+       clocks before repair (``make synth SYNTH_TOP=edy_atomic``), every port at the
+       controllers' delay of 563 ps
+     - -114 ps, total -0.3 ns (27,500 cells, 8,270 flops, four 64 by 256 macros), +5 ps by the
+       layout estimate
+   * - the same before the changes of this section (sum stage, registered outputs, paired
+       completion queue)
+     - -6 ps, total -0.01 ns (24,500 cells, 6,850 flops, three macros), +2 ps by the layout
+       estimate
 
-The worst path after the move runs from the result register's address bits through the
-row shift to the ``atm_tx_post_row`` output, logic that the move did not change, so we
-take the difference in slack for the spread between runs rather than a result of the
-move. The engine's ALU register is the longest internal path. In unit synthesis of the
-request path it missed by 23 to 138 ps in four runs with the same ALU logic.
+The worst path now starts at ``tx_atm_post_ready``, which this run times as a controller
+port: the write taken, the push into the completion queue and its slot's age. The engine's
+outputs leave flops except the write's number and requester ID, which pass through as
+wires, and ``atm_oq_seq_take`` and the write valid, which gate flops with the egress's ready
+and the far side's down input. The old worst path, from the read's row into the old-value
+RAM, is gone, because the row now comes registered from the rewriter and the engine
+registers only the value it takes out of it.

@@ -65,8 +65,9 @@ The decision stage then does the first of these that applies.
      - leaves with ``locked`` = 0
 
 A request that cannot do what the table says waits in the decision stage,
-and the input ring behind it fills. ``lck_oq_np_ready`` is a flop output and
-falls when three entries of the ring are in use, so a full side queue or a
+and the input ring behind it fills. ``lck_oq_np_ready`` is a flop output,
+registered from the number of ring entries that will be in use in the next
+cycle, and it is low when three entries are in use, so a full side queue or a
 full lock table for an atomic of a free line holds only the crossing queue
 head. Parked requests never pass through the decision stage, so nothing that
 waits there can stop them.
@@ -313,7 +314,8 @@ inside. The bound checker ``edy_lock_chk`` asserts that:
 * a request parks at most once, and a parked atomic never leaves without an
   entry,
 * the output is held until taken, and ready is low in the first cycle after
-  reset and while the ring is full,
+  reset and while the ring is full, and high in every other cycle
+  (``a_ready_registered``),
 * the request that the exit stage sends is the one that parked in its slot,
   field by field except the age, against a copy the checker keeps per slot,
   and the exit stage sends only after the read of its slot,
@@ -419,10 +421,16 @@ Results
      - 60 cycles after ``err_lck_far_down`` rose
    * - synthesis of ``edy_lock`` alone, 32 entries, slow corner, worst slack with
        ideal clocks before repair (``make synth SYNTH_TOP=edy_lock``)
-     - +6 ps (36,200 cells, 9,230 flops, side queue in two 64 by 256 macros),
-       +9 ps by the layout estimate
-   * - the same with 64 entries (``SYNTH_PARAMS='N_LOCK=64'``)
+     - +94 ps (36,400 cells, 9,230 flops, side queue in two 64 by 256 macros),
+       +1 ps by the layout estimate
+   * - the same before the ready was registered
+     - +6 ps (36,200 cells), +9 ps by the layout estimate
+   * - the same with 64 entries (``SYNTH_PARAMS='N_LOCK=64'``), before the ready was
+       registered, not run again
      - -43 ps (45,500 cells, 11,250 flops), +4 ps by the layout estimate
+   * - the proofs of ``dv/unit/lock/formal`` (``lock.sby``, ``lock_reach.sby``,
+       ``lock_cover.sby``) with the registered ready
+     - all three pass
 
 Runs of nearly the same logic differ by up to 300 ps before repair, mostly
 through the high fan-out of a few flops. Before the side queue moved into RAM

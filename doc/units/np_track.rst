@@ -31,7 +31,12 @@ uses these submodules:
 
 The rewriter owns the reassembly buffer and builds the completions toward the
 requester. Its row banks, fragment RAMs and row queue are in ``edy_cpl_rows``,
-and the abort path is in ``edy_cpl_abort``. Both sides' configuration inputs
+and the abort path is in ``edy_cpl_abort``. Its three input buffers (commands,
+aborts and the engine's completions) are two-entry buffers (``edy_np_buf2``)
+whose ready is a flop, and its header and row queues toward the egress are
+``edy_np_shift_fifo``, whose heads are flops. Every signal between the tracker,
+the rewriter and the atomic engine therefore leaves a flop or enters one,
+except the few-gate splits listed under Timing. Both sides' configuration inputs
 are registered where they enter ``edy_np_path``, so a change applies one cycle
 later.
 
@@ -234,8 +239,17 @@ is read only after its piece has landed, several cycles after its write.
 Rewriter
 --------
 
-The rewriter takes one piece at a time from the tracker. It reads the piece's
-fragments in the cycle it takes the piece, then reads one row per cycle and
+The rewriter takes commands from the tracker into a buffer of two flop entries, so
+its ready toward the tracker is a flop and its piece stage reads only its own flops. A
+drop needs nothing from the rewriter and is taken without an entry. The piece stage
+takes one piece at a time from the buffer, and it reads the piece's fragments in the
+cycle it takes the piece, a cycle later if a fragment write of lane 1 needs the
+fragment RAM then. Up to three forwarded pieces can be in the rewriter and a fourth
+can wait for its report, so the tracker keeps their tags in a list of eight in the
+order it handed them, with a flag per tag that keeps the tag from being released. Each ``rw_trk_rows_read`` pulse clears the
+oldest, a cycle after the piece's last row was read.
+
+The rewriter works on one piece at a time. It reads one row per cycle and
 cuts the piece into completions of at most the requester side's
 Max_Payload_Size that end on its RCB (128 bytes when ``rcb_128`` is set, else
 64). Each completion carries the requester's ID, tag, TC and attributes, the
@@ -246,9 +260,17 @@ completion's arrival and so only adds waiting. Completer aborts made by the
 bridge are marked ``no_stamp``; a UR or CA from the far host keeps its stamp.
 
 Headers wait in a four-entry queue and rows in an eight-row queue from which
-the egress pops up to two rows per cycle. Rows of one completion follow its
+the egress pops up to two rows per cycle. In both queues the entries move
+toward the head, so the heads and their valids that the egress sees are flops. The egress drives its pop from a flop
+and may raise it before the rows are there, so the pop counts as a ready and
+only rows that are valid leave. Rows of one completion follow its
 header's order, and a completion has ``((lower_addr mod 64) + 4 * length + 63) / 64``
 rows.
+
+The completions of the atomic engine wait in two flop entries in the rewriter, so
+the ready toward the engine comes from a flop, and they take the piece stage when the
+tracker has no command for it, or every other time when both wait. Entries that wait
+while the requester is down are dropped, as the engine drops its own.
 
 The piece of an engine read is handed over like any other, but the rewriter sends its
 row to the atomic engine and makes no completion. That row never enters the row queue,
@@ -299,7 +321,9 @@ a piece or ends a request, because both drive the same outputs.
 Every timeout is logged, including these and the atomics of the engine that time
 out after their data arrived. The service, the splitter and the engine each count
 their pending timeout logs in ``edy_np_log``, and a pending log leaves in an event
-slot that neither completion lane uses in that cycle. The abort does not wait for
+slot that neither completion lane uses in that cycle. Each count's step up and step
+down are worked out from its flops beside the choice of the free slot, which then only
+selects one of them, and the flag that a count is full is registered with it. The abort does not wait for
 its log, because a far host that sends a logged completion on both lanes in every
 beat would otherwise hold every later timeout for as long as it goes on. Logs of
 one source that wait together leave with the header of the first of them. A
@@ -333,9 +357,11 @@ even tags and one over the odd tags, each feed a one-entry stage, so two aborts
 leave per cycle. A request that the splitter answers without a tag, because
 the far side went down or it expired before any piece went out, takes a lane
 that neither stage uses, and so does an expired request answered from the
-input buffer. The rewriter builds the headers like any other end and
-hands the pair to the egress, which packs both into one beat ahead of its other
-traffic.
+input buffer. The rewriter keeps up to two pairs in flops, so its ready
+toward the tracker is a flop, builds the headers of the oldest pair like any
+other end and hands the pair to the egress, which packs both into one beat
+ahead of its other traffic. The buffer adds a cycle to every abort but keeps
+two per cycle.
 
 Every other end stays on the service path, behind its read's earlier
 completions. That covers the end of a later piece after forwarded ones, a
@@ -385,14 +411,74 @@ Tracker to rewriter
        dword offset and dword count.
    * - ``trk_rw_cmd_valid``, ``trk_rw_cmd``, ``rw_trk_cmd_ready``
      - One piece per cycle: forward its data, end the read with a status, or drop it, with the
-       rewrite record. The command may change until it is taken.
+       rewrite record. The command may change until it is taken. The ready is a flop.
    * - ``rw_trk_rows_read``
-     - The forwarded piece in progress has had all its rows read from the banks. Until then its
-       tag is not released, because a new piece on that tag would overwrite the rows while the
-       egress holds the rewriter back.
+     - A forwarded piece has had all its rows read from the banks, one cycle earlier. The pulses
+       come in the order the pieces were taken. Until then the piece's tag is not released,
+       because a new piece on that tag would overwrite the rows while the egress holds the
+       rewriter back.
    * - ``trk_rw_abort_valid[1:0]``, ``trk_rw_abort[1:0]``, ``rw_trk_abort_ready``
      - Aborts of the even and the odd stage, with their rewrite record and status. Both valid
        entries are taken together.
+
+Timing between units
+--------------------
+
+The lock stage, the tracker, the rewriter and the atomic engine are laid out as units of
+their own, so every signal between them, and between the request path and the other units,
+either leaves a flop in its driver or enters one in its receiver. Where neither holds, a
+few gates sit on one side only. The table gives the form of each crossing as the RTL has
+it, and the budgets themselves are in the constraints.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 30
+
+   * - Signals
+     - Driver to receiver
+     - Form
+   * - ``trk_oq_np_ready``, ``lck_trk_np``, ``lck_trk_np_valid``, ``rel_lck_valid``,
+       ``rel_lck_idx``
+     - lock stage, engine, tracker
+     - leave a flop
+   * - ``trk_lck_np_ready`` with the tracker-or-engine choice
+     - tracker and path to lock stage
+     - one gate in the tracker, the choice (three levels of the lock stage's flops and the
+       registered configuration) in the path
+   * - ``atm_trk_rd``, ``trk_atm_rd_ready``, ``trk_atm_end``, ``trk_atm_log_ok``,
+       ``atm_trk_done``, ``atm_trk_done_win``, ``atm_trk_log``, ``atm_trk_log_rec``
+     - engine and tracker
+     - leave a flop (``trk_atm_rd_ready`` through one gate)
+   * - ``lck_atm``, ``lck_atm_valid``
+     - lock stage to engine
+     - leave a flop and enter one
+   * - ``trk_rw_cmd``, ``trk_rw_cmd_valid``, ``trk_rw_abort``, ``trk_rw_abort_valid``,
+       ``atm_rw_cpl``, ``atm_rw_cpl_valid``
+     - tracker, engine to rewriter
+     - enter the rewriter's buffers (the valids reach only their valid flops, and an abort's
+       header is built on its way in)
+   * - ``rw_trk_cmd_ready``, ``rw_trk_abort_ready``, ``rw_trk_rows_read``,
+       ``rw_atm_cpl_ready``, ``rw_atm_data``, ``rw_atm_data_valid``, ``trk_rw_wr``
+     - rewriter and tracker
+     - leave a flop
+   * - ``rw_tx_cpl``, ``rw_tx_row``, ``rw_tx_abort`` and their valids, ``trk_tx_np``,
+       ``atm_tx_post_row``, ``atm_tx_post_hdr``, ``trk_oq_age_tick``, ``trk_err_evt``
+     - path to egress and ordering queue
+     - leave a flop (the write's number passes the engine as a wire)
+   * - ``trk_tx_np_valid``, ``atm_tx_post_valid``
+     - path to egress
+     - a flop and one gate with the far side's down input
+   * - ``atm_oq_seq_take``
+     - path to ordering queue
+     - two gates of flops, the egress's ready among them
+   * - ``trk_err_flush_done``
+     - path to error unit
+     - AND of three flops
+
+Configuration reaches the sub-units from the path's own registers. The row of an engine read
+is registered in the rewriter, and the engine registers only the value it takes out of it.
+The buffers add a cycle to a read's completions, to each abort and to an engine read's data,
+but none of them lowers a rate, because each takes a word in every cycle.
 
 Results
 -------
@@ -402,18 +488,32 @@ Results
 
    * - Measure
      - Result
+   * - unit tests (``make -C dv/unit/np_track``)
+     - 25 of 25 pass with 256 tags, 10 of 10 with 32, 12 of 12 with 512
    * - full table toward a side that goes down, last abort after the down event
-     - 132 cycles with 256 tags, 260 cycles with 512 tags (target 400)
+     - 133 cycles with 256 tags, 261 cycles with 512 tags (target 400)
    * - the same with every lock entry held by an unanswered atomic and the side queue full
-     - 65, 177 and 305 cycles with 32, 256 and 512 tags
+     - 66, 178 and 306 cycles with 32, 256 and 512 tags
    * - synthesis of ``edy_np_path`` alone (``make synth SYNTH_TOP=edy_np_path``, 256 tags,
        32 lock entries, lock stage and atomic engine included), slow corner, worst slack
-       with ideal clocks before repair
-     - -284 ps, total -28 ns
+       with ideal clocks before repair, every port at the controllers' delay of 563 ps
+     - -392 ps, total -78 ns
    * - same run, size
-     - 306,300 cells, 81,000 flops, 28 RAM macros
+     - 238,600 cells, 55,050 flops, 34 RAM macros
    * - same run, layout estimate
-     - meets the clock with 11 ps to spare
+     - meets the clock with 0 ps to spare
+   * - the same run before the buffers and retiming of this description
+     - -436 ps, total -372 ns, 227,800 cells, 51,760 flops, 33 RAM macros, layout estimate
+       44 ps to spare
+
+The buffers cost a cycle on each read's completions and each abort, which shows in the
+link-down figures above. The worst paths before the changes all began at the far side's
+down input or at ready inputs that ran through the rewriter into the tracker, and the
+first of them ended in the abort stage's header register (-436 ps). None of those is
+among the failing paths now. The worst paths left are inside the sub-units: the read
+address of the atomic engine's entry RAM (-392 ps), the address of the lock stage's side
+queue RAM (-392 ps), the tracker's in-flight counts (-335 ps) and the timeout log's
+pending count (-273 ps).
 
 Small changes of the logic move these figures by 150 ps or more, while a run of
 the same logic gives the same figures. The row bank pins and the completion
@@ -434,16 +534,12 @@ checks used to miss by 270 to 390 ps, and neither is among the failing paths now
   flops, so the tracker's per-tag updates compare no tag. A completion is still
   checked in the cycle after its header and applied in the cycle after that.
 
-The worst paths left before repair are the timeout log's pending count
-(``pending_q`` of ``edy_np_log``, -284 ps, a 16-bit ripple that earlier runs did
-not show), the splitter's loading of a new request (``split_cur_bytes_q`` and the
-other held fields, -246 ps, from the rewriter's command ready through the
-finished request's abort to the load select, which drives about 160 flops) and the atomic
-engine's ALU result (``result_new_q``, -187 ps). The splitter's size of the next
-piece, which missed by 210 ps in the run before, is no longer among the failing
-paths: the dwords left after the current piece are now kept in a flop. The
-header-only checks at the match stage's input miss by 9 ps, because unit
-synthesis gives every input of the unit the controllers' input delay of 563 ps.
+Of the three misses known before, the atomic engine's ALU result is gone, because the adds
+now have a stage of their own. The splitter's loading of a new request still misses
+(``split_cur_bytes_q``, -168 ps), but from the input buffer's own flops, since the
+rewriter's command ready is now a flop. The timeout log's pending count still misses
+(-273 ps): synthesis joins the step up and step down into one adder again, and the path
+is dominated by an unbuffered fan-out of the count's zero test into the lane choice.
 With the tag records in flops, the same synthesis had 92,900 flops and its worst and total
 slack were -516 ps and -779 ns, most of the failing endpoints being per-tag
 flops loaded under the far side's down input.
