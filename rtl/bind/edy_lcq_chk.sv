@@ -31,7 +31,9 @@ module edy_lcq_chk
     input cpl_out_t       hdr_head,
     input logic           hdr_drop,
     input logic     [6:0] owed_rows_q,
-    input logic     [6:0] drop_rows_q
+    input logic     [6:0] drop_rows_q,
+    input logic           tx_lcq_idle,
+    input logic           lcq_err_flush_done
 );
 
   // Checks are armed by the first reset. Flops start from random values and
@@ -205,6 +207,16 @@ module edy_lcq_chk
   a_nothing_given_down :
   assert property (@(posedge clk) disable iff (!armed) err_lcq_down |-> !lcq_tx_cpl_valid);
 
+  // The egress is shown only rows it is owed, and the flush is reported
+  // only after the egress said it holds nothing of ours and was given nothing
+  a_rows_owed :
+  assert property (@(posedge clk) disable iff (!armed)
+    lcq_tx_row_valid[0] |-> (owed_rows_q != '0) || (lcq_tx_cpl_valid && tx_lcq_cpl_ready));
+  a_flush_after_idle :
+  assert property (@(posedge clk) disable iff (!armed)
+    lcq_err_flush_done |-> $past(tx_lcq_idle) && ($past(owed_rows_q) == '0) &&
+      !$past(lcq_tx_cpl_valid && tx_lcq_cpl_ready));
+
   c_drop :
   cover property (@(posedge clk) disable iff (!armed) hdr_drop && hdr_head.hdr.fmt[1]);
   c_drop_up :
@@ -248,7 +260,9 @@ bind edy_lcq edy_lcq_chk #(
     .hdr_head         (hdr_head),
     .hdr_drop         (hdr_drop),
     .owed_rows_q      (owed_rows_q),
-    .drop_rows_q      (drop_rows_q)
+    .drop_rows_q      (drop_rows_q),
+    .tx_lcq_idle      (tx_lcq_idle),
+    .lcq_err_flush_done(lcq_err_flush_done)
 );
 // verilator lint_on SYNCASYNCNET
 // verilator lint_on UNUSEDSIGNAL

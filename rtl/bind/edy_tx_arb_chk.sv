@@ -54,8 +54,16 @@ module edy_tx_arb_chk
     input tx_src_e                             sched_open_src,
     input logic                                sched_cont_row_ok,
     input logic                                sched_first_go,
-    input tx_src_e                             sched_first_src
+    input tx_src_e                             sched_first_src,
+    input logic       [        N_SRC-1:0]      head_ready,
+    input logic       [        N_SRC-1:0]      head_full,
+    input logic       [$clog2(ABT_DEPTH+1)-1:0] abt_count,
+    input logic       [2:0][$clog2(FETCH_DEPTH+1)-1:0] fetch_count,
+    input logic                                tx_lcq_idle
 );
+
+  localparam int unsigned ABT_COUNT_W = $clog2(ABT_DEPTH + 1);
+  localparam int unsigned FETCH_COUNT_W = $clog2(FETCH_DEPTH + 1);
 
   // Checks are armed by the first reset. Flops start from random values and
   // rst_n may start high, so this checker-only flop relies on its initial
@@ -143,6 +151,33 @@ module edy_tx_arb_chk
   a_lcq_pop_present :
   assert property (@(posedge clk) disable iff (!armed) (lcq_tx_row_pop & ~lcq_tx_row_valid) == '0);
 
+  // Every ready and pop toward a source leaves a register, so it is checked
+  // against what this side saw in the cycle before. A pop takes only rows
+  // that were at the source's front then, and while down the posted rows are
+  // left to the far side's flush.
+  a_oq_pop_seen :
+  assert property (@(posedge clk) disable iff (!armed)
+    oq_tx_row_pop[0] |-> $past(oq_tx_row_valid[0]) && !$past(err_tx_down));
+  a_rw_pop_seen :
+  assert property (@(posedge clk) disable iff (!armed)
+    rw_tx_row_pop[0] |-> $past(rw_tx_row_valid[0]));
+  a_lcq_pop_seen :
+  assert property (@(posedge clk) disable iff (!armed)
+    lcq_tx_row_pop[0] |-> $past(lcq_tx_row_valid[0]));
+  a_head_ready_room :
+  assert property (@(posedge clk) disable iff (!armed) (head_ready & head_full) == '0);
+  a_abort_ready_room :
+  assert property (@(posedge clk) disable iff (!armed)
+    tx_rw_abort_ready |-> abt_count <= ABT_COUNT_W'(ABT_DEPTH - 2));
+  a_fetch_bound :
+  assert property (@(posedge clk) disable iff (!armed)
+    (fetch_count[0] <= FETCH_COUNT_W'(FETCH_DEPTH)) && (fetch_count[1] <= FETCH_COUNT_W'(FETCH_DEPTH))
+    && (fetch_count[2] <= FETCH_COUNT_W'(FETCH_DEPTH)));
+  a_lcq_idle_empty :
+  assert property (@(posedge clk) disable iff (!armed)
+    tx_lcq_idle |-> !head_valid[SRC_LCQ] && (fetch_count[2] == '0) &&
+      !(open_valid && sched_open_src == SRC_LCQ));
+
   // Abort path
   a_abort_in_order :
   assert property (@(posedge clk) disable iff (!armed) rw_tx_abort_valid != 2'b10);
@@ -165,7 +200,8 @@ module edy_tx_arb_chk
 
   // Down side: the posted queue is left alone and nothing new starts
   a_down_no_posted_take :
-  assert property (@(posedge clk) disable iff (!armed) err_tx_down |-> !tx_oq_post_ready);
+  assert property (@(posedge clk) disable iff (!armed)
+    err_tx_down && $past(err_tx_down) |-> !tx_oq_post_ready);
   a_down_no_start :
   assert property (@(posedge clk) disable iff (!armed)
     err_tx_down |-> !split_start && !drop_go && (starts == '0));
@@ -350,6 +386,11 @@ module edy_tx_arb_chk
   cover property (@(posedge clk) disable iff (!armed) drop_go);
   c_posted_pair :
   cover property (@(posedge clk) disable iff (!armed) oq_start && atm_start);
+  c_oq_fetch_full :
+  cover property (@(posedge clk) disable iff (!armed)
+    fetch_count[0] == FETCH_COUNT_W'(FETCH_DEPTH) && err_tx_down);
+  c_oq_pop_two :
+  cover property (@(posedge clk) disable iff (!armed) oq_tx_row_pop == 2'b11);
 
   logic unused_inputs;
   assign unused_inputs = ^{oq_tx_post_valid, cfg_tx, tx_rw_abort_ready};
@@ -461,6 +502,11 @@ bind edy_tx_arb edy_tx_arb_chk u_edy_tx_arb_chk (
     .sched_open_src   (u_sched.open_src),
     .sched_cont_row_ok(u_sched.cont_row_ok),
     .sched_first_go   (u_sched.first_go),
-    .sched_first_src  (u_sched.first_src)
+    .sched_first_src  (u_sched.first_src),
+    .head_ready       (head_ready),
+    .head_full        (head_full),
+    .abt_count        (u_abt_queue.count),
+    .fetch_count      ({u_lcq_fetch.count, u_rw_fetch.count, u_oq_fetch.count}),
+    .tx_lcq_idle      (tx_lcq_idle)
 );
 // verilator lint_on SYNCASYNCNET

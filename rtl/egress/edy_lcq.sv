@@ -27,6 +27,7 @@ module edy_lcq
     input  cfg_side_t                  cfg_lcq,
     input  logic                       tx_lcq_cpl_ready,
     input  logic      [           1:0] tx_lcq_row_pop,
+    input  logic                       tx_lcq_idle,
     output logic                       lcq_oq_np_ready,
     output logic                       lcq_regs_rd_valid,
     output logic      [REG_ADDR_W-1:0] lcq_regs_rd_addr,
@@ -559,10 +560,16 @@ module edy_lcq
   );
 
   // Rows of dropped headers leave at the front, up to two a cycle, and the
-  // egress sees no row until they are gone
+  // egress sees no row until they are gone. The egress fetches every row it
+  // sees, so it is shown only the rows of headers it has been given, this
+  // cycle's included.
+  logic [TALLY_W-1:0] owed_shown;
+
   assign drop_pop[0] = row_valid[0] && (drop_rows_q != '0);
   assign drop_pop[1] = row_valid[1] && (drop_rows_q > TALLY_W'(1));
-  assign lcq_tx_row_valid = (drop_rows_q == '0) ? row_valid : 2'b00;
+  assign owed_shown = owed_rows_q + (hdr_give ? head_rows : '0);
+  assign lcq_tx_row_valid[0] = (drop_rows_q == '0) && row_valid[0] && (owed_shown != '0);
+  assign lcq_tx_row_valid[1] = (drop_rows_q == '0) && row_valid[1] && (owed_shown > TALLY_W'(1));
   assign row_pop = tx_lcq_row_pop | drop_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -577,22 +584,20 @@ module edy_lcq
     end
   end
 
-  // Flush toward a down side. The egress drops what it was given, and once
-  // it owes us no rows it holds at most its two data-less heads, which it
-  // drops one a cycle, so we wait three quiet cycles.
-  logic [1:0] quiet_q;
+  // Flush toward a down side. The egress drops what it was given and says
+  // when it holds nothing of ours, so we are done once it does and it is
+  // owed no row.
+  logic flush_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiet_q <= '0;
-    end else if (owed_rows_q != '0 || hdr_give) begin
-      quiet_q <= '0;
-    end else if (quiet_q != 2'd3) begin
-      quiet_q <= quiet_q + 1'b1;
+      flush_done_q <= 1'b0;
+    end else begin
+      flush_done_q <= tx_lcq_idle && (owed_rows_q == '0) && !hdr_give;
     end
   end
 
-  assign lcq_err_flush_done = (quiet_q == 2'd3);
+  assign lcq_err_flush_done = flush_done_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{

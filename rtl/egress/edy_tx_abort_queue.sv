@@ -1,4 +1,5 @@
-// Header queue of the abort path, two in and two out per cycle
+// Header queue of the abort path, two in and two out per cycle, with room
+// for two more as a register
 module edy_tx_abort_queue #(
     parameter int unsigned WIDTH = 96,
     parameter int unsigned DEPTH = 4
@@ -45,16 +46,17 @@ module edy_tx_abort_queue #(
       write_ptr <= '0;
       read_ptr  <= '0;
       count     <= '0;
+      queue_room_two <= 1'b0;
     end else begin
       write_ptr <= write_ptr + PTR_W'(push_count);
       read_ptr  <= read_ptr + PTR_W'(pop_count);
       count     <= count + COUNT_W'(push_count) - COUNT_W'(pop_count);
+      queue_room_two <= (count + COUNT_W'(push_count) - COUNT_W'(pop_count)) <= COUNT_W'(DEPTH - 2);
     end
   end
 
   assign queue_head[0] = mem[read_ptr];
   assign queue_head[1] = mem[read_ptr+PTR_W'(1)];
   assign queue_head_valid = {count > COUNT_W'(1), count != '0};
-  assign queue_room_two = (count <= COUNT_W'(DEPTH - 2));
 
 endmodule

@@ -68,7 +68,8 @@ module edy_tx_arb
     output logic                     tx_lcq_cpl_ready,
     output logic [ROWS_PER_SLOT-1:0] tx_lcq_row_pop,
     output seq_t                     tx_posted_sent,
-    output logic                     tx_err_idle
+    output logic                     tx_err_idle,
+    output logic                     tx_lcq_idle
 );
 
   typedef struct packed {
@@ -149,28 +150,20 @@ module edy_tx_arb
   assign rw_in = make_cand(rw_tx_cpl.hdr, rw_tx_cpl.stamp, rw_tx_cpl.no_stamp, 1'b1);
   assign lcq_in = make_cand(lcq_tx_cpl.hdr, lcq_tx_cpl.stamp, lcq_tx_cpl.no_stamp, 1'b1);
 
-  // Nothing is taken before the first cycle out of reset
-  logic running;
+  // Head queues. Every ready is a register of its queue. While down, the
+  // posted queue is left to the far side's flush.
+  logic [N_SRC-1:0] head_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running <= 1'b0;
-    end else begin
-      running <= 1'b1;
-    end
-  end
+  assign tx_oq_post_ready  = head_ready[SRC_OQ];
+  assign tx_atm_post_ready = head_ready[SRC_ATM];
+  assign tx_trk_np_ready   = head_ready[SRC_TRK];
+  assign tx_rw_cpl_ready   = head_ready[SRC_RW];
+  assign tx_lcq_cpl_ready  = head_ready[SRC_LCQ];
 
-  // Head queues. While down, the posted queue is left to the far side's flush.
-  assign tx_oq_post_ready = running && !head_full[SRC_OQ] && !err_tx_down;
-  assign tx_atm_post_ready = running && !head_full[SRC_ATM];
-  assign tx_trk_np_ready = running && !head_full[SRC_TRK];
-  assign tx_rw_cpl_ready = running && !head_full[SRC_RW];
-  assign tx_lcq_cpl_ready = running && !head_full[SRC_LCQ];
-
-  assign head_push[SRC_OQ] = oq_tx_post_valid && tx_oq_post_ready;
+  assign head_push[SRC_OQ]  = oq_tx_post_valid && tx_oq_post_ready;
   assign head_push[SRC_ATM] = atm_tx_post_valid && tx_atm_post_ready;
   assign head_push[SRC_TRK] = trk_tx_np_valid && tx_trk_np_ready;
-  assign head_push[SRC_RW] = rw_tx_cpl_valid && tx_rw_cpl_ready;
+  assign head_push[SRC_RW]  = rw_tx_cpl_valid && tx_rw_cpl_ready;
   assign head_push[SRC_LCQ] = lcq_tx_cpl_valid && tx_lcq_cpl_ready;
 
   // Posted heads never wait for a stamp
@@ -185,6 +178,8 @@ module edy_tx_arb
       .src_head_stamp   ('0),
       .src_head_no_stamp(1'b1),
       .sched_head_pop   (head_pop[SRC_OQ]),
+      .head_block       (err_tx_down),
+      .head_ready       (head_ready[SRC_OQ]),
       .head_valid       (head_valid[SRC_OQ]),
       .head_data        (post_head),
       .head_stamp_ok    (head_ok[SRC_OQ]),
@@ -202,6 +197,8 @@ module edy_tx_arb
       .src_head_stamp   ('0),
       .src_head_no_stamp(1'b1),
       .sched_head_pop   (head_pop[SRC_ATM]),
+      .head_block       (1'b0),
+      .head_ready       (head_ready[SRC_ATM]),
       .head_valid       (head_valid[SRC_ATM]),
       .head_data        (atm_head),
       .head_stamp_ok    (head_ok[SRC_ATM]),
@@ -219,6 +216,8 @@ module edy_tx_arb
       .src_head_stamp   (trk_in.cand.seq),
       .src_head_no_stamp(1'b0),
       .sched_head_pop   (head_pop[SRC_TRK]),
+      .head_block       (1'b0),
+      .head_ready       (head_ready[SRC_TRK]),
       .head_valid       (head_valid[SRC_TRK]),
       .head_data        (trk_head),
       .head_stamp_ok    (head_ok[SRC_TRK]),
@@ -236,6 +235,8 @@ module edy_tx_arb
       .src_head_stamp   (rw_in.seq),
       .src_head_no_stamp(rw_in.no_stamp),
       .sched_head_pop   (head_pop[SRC_RW]),
+      .head_block       (1'b0),
+      .head_ready       (head_ready[SRC_RW]),
       .head_valid       (head_valid[SRC_RW]),
       .head_data        (rw_head),
       .head_stamp_ok    (head_ok[SRC_RW]),
@@ -253,6 +254,8 @@ module edy_tx_arb
       .src_head_stamp   (lcq_in.seq),
       .src_head_no_stamp(lcq_in.no_stamp),
       .sched_head_pop   (head_pop[SRC_LCQ]),
+      .head_block       (1'b0),
+      .head_ready       (head_ready[SRC_LCQ]),
       .head_valid       (head_valid[SRC_LCQ]),
       .head_data        (lcq_head),
       .head_stamp_ok    (head_ok[SRC_LCQ]),
@@ -270,9 +273,7 @@ module edy_tx_arb
   logic [1:0]                abt_pop;
   logic [1:0]                abt_valid;
   logic [1:0][ABT_HDR_W-1:0] abt_head;
-  logic                      abt_room;
 
-  assign tx_rw_abort_ready = running && abt_room;
   assign abt_push = rw_tx_abort_valid & {2{tx_rw_abort_ready}};
 
   // Aborts are data-less completions with 3DW headers, so the encoding is
@@ -316,7 +317,7 @@ module edy_tx_arb
       .queue_pop       (abt_pop),
       .queue_head_valid(abt_valid),
       .queue_head      (abt_head),
-      .queue_room_two  (abt_room)
+      .queue_room_two  (tx_rw_abort_ready)
   );
 
   // Split of crossing writes to this side's max payload
@@ -347,6 +348,98 @@ module edy_tx_arb
   assign head_row[SRC_TRK]  = row_t'(trk_head[0].operand);
   assign head_row[SRC_RW]   = '0;
   assign head_row[SRC_LCQ]  = '0;
+
+  // Row prefetch of the three row sources
+  logic [ROWS_PER_SLOT-1:0] oq_row_valid;
+  row_t [ROWS_PER_SLOT-1:0] oq_row;
+  logic [ROWS_PER_SLOT-1:0] oq_row_last;
+  logic                     oq_tlp_done;
+  logic                     oq_tlp_bad;
+  logic                     oq_tlp_bad_next;
+  logic [ROWS_PER_SLOT-1:0] oq_row_pop;
+  logic [ROWS_PER_SLOT-1:0] rw_row_valid;
+  row_t [ROWS_PER_SLOT-1:0] rw_row;
+  logic [ROWS_PER_SLOT-1:0] rw_row_pop;
+  logic [ROWS_PER_SLOT-1:0] lcq_row_valid;
+  row_t [ROWS_PER_SLOT-1:0] lcq_row;
+  logic [ROWS_PER_SLOT-1:0] lcq_row_pop;
+  logic                     lcq_fetch_take;
+  logic                     lcq_fetch_empty;
+
+  // verilator lint_off PINCONNECTEMPTY
+  edy_tx_fetch #(
+      .DEPTH(FETCH_DEPTH),
+      .ENDS (1'b1)
+  ) u_oq_fetch (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .fetch_clear             (err_tx_down),
+      .src_fetch_valid         (oq_tx_row_valid),
+      .src_fetch_row           (oq_tx_row),
+      .src_fetch_last          (oq_tx_row_last),
+      .src_fetch_tlp_done      (oq_tx_row_tlp_done),
+      .src_fetch_tlp_bad       (oq_tx_row_tlp_bad),
+      .src_fetch_tlp_bad_next  (oq_tx_row_next_bad),
+      .fetch_src_pop           (tx_oq_row_pop),
+      .sched_fetch_pop         (oq_row_pop),
+      .fetch_sched_valid       (oq_row_valid),
+      .fetch_sched_row         (oq_row),
+      .fetch_sched_last        (oq_row_last),
+      .fetch_sched_tlp_done    (oq_tlp_done),
+      .fetch_sched_tlp_bad     (oq_tlp_bad),
+      .fetch_sched_tlp_bad_next(oq_tlp_bad_next),
+      .fetch_take              (),
+      .fetch_empty             ()
+  );
+
+  edy_tx_fetch #(
+      .DEPTH(FETCH_DEPTH)
+  ) u_rw_fetch (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .fetch_clear             (1'b0),
+      .src_fetch_valid         (rw_tx_row_valid),
+      .src_fetch_row           (rw_tx_row),
+      .src_fetch_last          ('0),
+      .src_fetch_tlp_done      (1'b0),
+      .src_fetch_tlp_bad       (1'b0),
+      .src_fetch_tlp_bad_next  (1'b0),
+      .fetch_src_pop           (tx_rw_row_pop),
+      .sched_fetch_pop         (rw_row_pop),
+      .fetch_sched_valid       (rw_row_valid),
+      .fetch_sched_row         (rw_row),
+      .fetch_sched_last        (),
+      .fetch_sched_tlp_done    (),
+      .fetch_sched_tlp_bad     (),
+      .fetch_sched_tlp_bad_next(),
+      .fetch_take              (),
+      .fetch_empty             ()
+  );
+
+  edy_tx_fetch #(
+      .DEPTH(FETCH_DEPTH)
+  ) u_lcq_fetch (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .fetch_clear             (1'b0),
+      .src_fetch_valid         (lcq_tx_row_valid),
+      .src_fetch_row           (lcq_tx_row),
+      .src_fetch_last          ('0),
+      .src_fetch_tlp_done      (1'b0),
+      .src_fetch_tlp_bad       (1'b0),
+      .src_fetch_tlp_bad_next  (1'b0),
+      .fetch_src_pop           (tx_lcq_row_pop),
+      .sched_fetch_pop         (lcq_row_pop),
+      .fetch_sched_valid       (lcq_row_valid),
+      .fetch_sched_row         (lcq_row),
+      .fetch_sched_last        (),
+      .fetch_sched_tlp_done    (),
+      .fetch_sched_tlp_bad     (),
+      .fetch_sched_tlp_bad_next(),
+      .fetch_take              (lcq_fetch_take),
+      .fetch_empty             (lcq_fetch_empty)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // Credits
   logic [N_CLASS-1:0][            1:0] credit_take_hdr;
@@ -383,6 +476,7 @@ module edy_tx_arb
   row_t                            new1_s2;
   logic         [N_HDR-1:0][127:0] hdr_s2;
   logic                            sched_idle;
+  logic                            sched_lcq_busy;
   logic                            pack_empty;
   logic         [      1:0]        posted_sent_now;
 
@@ -399,16 +493,16 @@ module edy_tx_arb
       .head_sched_row             (head_row),
       .split_sched_final          (split_final),
       .split_sched_need_whole     (split_need_whole),
-      .oq_sched_row_valid         (oq_tx_row_valid),
-      .oq_sched_row               (oq_tx_row),
-      .oq_sched_row_last          (oq_tx_row_last),
-      .oq_sched_tlp_done          (oq_tx_row_tlp_done),
-      .oq_sched_tlp_bad           (oq_tx_row_tlp_bad),
-      .oq_sched_tlp_bad_next      (oq_tx_row_next_bad),
-      .rw_sched_row_valid         (rw_tx_row_valid),
-      .rw_sched_row               (rw_tx_row),
-      .lcq_sched_row_valid        (lcq_tx_row_valid),
-      .lcq_sched_row              (lcq_tx_row),
+      .oq_sched_row_valid         (oq_row_valid),
+      .oq_sched_row               (oq_row),
+      .oq_sched_row_last          (oq_row_last),
+      .oq_sched_tlp_done          (oq_tlp_done),
+      .oq_sched_tlp_bad           (oq_tlp_bad),
+      .oq_sched_tlp_bad_next      (oq_tlp_bad_next),
+      .rw_sched_row_valid         (rw_row_valid),
+      .rw_sched_row               (rw_row),
+      .lcq_sched_row_valid        (lcq_row_valid),
+      .lcq_sched_row              (lcq_row),
       .abt_sched_valid            (abt_valid),
       .abt_sched_hdr              (abt_head),
       .credit_sched_hdr_room      (hdr_room),
@@ -422,9 +516,9 @@ module edy_tx_arb
       .sched_head_pop             (head_pop),
       .sched_split_start          (split_start),
       .sched_split_clear          (split_clear),
-      .sched_oq_row_pop           (tx_oq_row_pop),
-      .sched_rw_row_pop           (tx_rw_row_pop),
-      .sched_lcq_row_pop          (tx_lcq_row_pop),
+      .sched_oq_row_pop           (oq_row_pop),
+      .sched_rw_row_pop           (rw_row_pop),
+      .sched_lcq_row_pop          (lcq_row_pop),
       .sched_abt_pop              (abt_pop),
       .sched_pack_valid_s2        (beat_valid_s2),
       .sched_pack_ctl_s2          (beat_ctl_s2),
@@ -433,7 +527,8 @@ module edy_tx_arb
       .sched_pack_carry1_s2       (carry1_s2),
       .sched_pack_new1_s2         (new1_s2),
       .sched_pack_hdr_s2          (hdr_s2),
-      .sched_idle                 (sched_idle)
+      .sched_idle                 (sched_idle),
+      .sched_lcq_busy             (sched_lcq_busy)
   );
 
   edy_tx_pack u_pack (
@@ -487,6 +582,17 @@ module edy_tx_arb
 
   assign tx_err_idle = sched_idle && pack_empty;
 
+  // No header, row or open TLP of the local completer is held here. Pushes
+  // of this cycle count, so the register never shows idle beside an entry.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_lcq_idle <= 1'b0;
+    end else begin
+      tx_lcq_idle <= head_empty[SRC_LCQ] && !head_push[SRC_LCQ] && lcq_fetch_empty &&
+          !lcq_fetch_take && !sched_lcq_busy;
+    end
+  end
+
   // Second head entries are for the checker, window numbers for other units,
   // and an abort's format and byte enables are fixed
   logic unused_inputs;
@@ -510,6 +616,7 @@ module edy_tx_arb
     head_valid[3][1],
     head_valid[4][1],
     head_ok,
+    head_full,
     oq_tx_post_hdr.win,
     atm_tx_post_hdr.win,
     cfg_tx.bus_master_en,

@@ -2,7 +2,9 @@
 // says its stamp has been sent. The flag is worked out on the way in and
 // again every cycle from the registered sent count, so a head that follows
 // a popped one can start in the next cycle. Entries stay in place and a
-// read pointer picks the head, to keep the late pop off the wide data.
+// read pointer picks the head, to keep the late pop off the wide data. The
+// source's ready is a register, loaded from the count after this cycle's
+// push and pop.
 module edy_tx_head
   import edy_pkg::*;
 #(
@@ -16,6 +18,8 @@ module edy_tx_head
     input  seq_t                        src_head_stamp,
     input  logic                        src_head_no_stamp,
     input  logic                        sched_head_pop,
+    input  logic                        head_block,
+    output logic                        head_ready,
     output logic [      1:0]            head_valid,
     output logic [      1:0][WIDTH-1:0] head_data,
     output logic [      1:0]            head_stamp_ok,
@@ -28,6 +32,7 @@ module edy_tx_head
   seq_t [DEPTH-1:0]            entry_stamp;
   logic [DEPTH-1:0]            entry_ok;
   logic [      1:0]            count;
+  logic [      1:0]            count_next;
   logic                        read_ptr;
   logic                        write_ptr;
   logic                        pop;
@@ -47,14 +52,18 @@ module edy_tx_head
   assign met_in = src_head_no_stamp || stamp_sent(sent_head_count, src_head_stamp);
   assign pop = sched_head_pop && (count != 2'd0);
 
-  // Pointers and count
+  // Pointers, count and ready
+  assign count_next = count + 2'(src_head_push) - 2'(pop);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;
       read_ptr <= 1'b0;
       write_ptr <= 1'b0;
+      head_ready <= 1'b0;
     end else begin
-      count <= count + 2'(src_head_push) - 2'(pop);
+      count <= count_next;
+      head_ready <= !head_block && (count_next != 2'd2);
       if (pop) read_ptr <= !read_ptr;
       if (src_head_push) write_ptr <= !write_ptr;
     end

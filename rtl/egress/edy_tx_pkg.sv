@@ -14,6 +14,9 @@ package edy_tx_pkg;
   // Beats buffered between the packer and the controller
   localparam int unsigned OUT_DEPTH = 4;
 
+  // Rows fetched ahead from each row source
+  localparam int unsigned FETCH_DEPTH = 4;
+
   // Aborts of the rewriter waiting for the scheduler, as encoded 3DW headers
   localparam int unsigned ABT_DEPTH = 4;
   localparam int unsigned ABT_HDR_W = 96;
@@ -71,6 +74,50 @@ package edy_tx_pkg;
     logic [LEN_W-1:0]  rem_dw;
     logic [ROWS_W-1:0] rows_left;
   } tx_place_t;
+
+  // TLP left open across beats
+  typedef struct packed {
+    logic              valid;
+    tx_src_e           src;
+    logic [LEN_W-1:0]  rem_dw;
+    logic [ROWS_W-1:0] rows_left;
+    logic [OFF_W-1:0]  off;
+    logic              final_piece;
+    logic              posted_end;
+    logic              bad;
+    logic              cut;
+    logic              clean;
+  } tx_open_t;
+
+  // What the open TLP can do in this beat, from registers and row fronts
+  typedef struct packed {
+    logic need;
+    logic row_ok;
+    logic ends;
+    logic ends_seg0;
+    logic trunc;
+    logic over;
+    logic bad;
+    logic hand_over;
+  } tx_cont_t;
+
+  // A new TLP of the beat as chosen for one segment
+  typedef struct packed {
+    logic              go;
+    tx_src_e           src;
+    tx_class_e         cls;
+    logic              hdr_4dw;
+    logic [CRED_W-1:0] data_cred;
+    tx_place_t         place;
+    logic [1:0]        taken;
+    logic [ROWS_W-1:0] rows_left;
+    logic              bad;
+    logic              trunc;
+    logic              over;
+  } tx_start_t;
+
+  // Class of each source, a constant so that it can index the class arrays
+  localparam tx_class_e [N_SRC-1:0] SRC_CLASS = {CLASS_CPL, CLASS_CPL, CLASS_NP, CLASS_P, CLASS_P};
 
   // Encoded headers the packer picks from: one per source, then the two
   // abort lanes

@@ -374,6 +374,7 @@ module edy_ntb
   row_t        [           1:0]                lcq_tx_row         [N_SIDE];
   logic                                        tx_lcq_cpl_ready   [N_SIDE];
   logic        [           1:0]                tx_lcq_row_pop     [N_SIDE];
+  logic                                        tx_lcq_idle        [N_SIDE];
   logic                                        lcq_sync_valid     [N_SIDE];
   sync_np_t                                    lcq_sync_access    [N_SIDE];
   logic                                        sync_lcq_ready     [N_SIDE];
@@ -528,7 +529,8 @@ module edy_ntb
         .tx_lcq_cpl_ready  (tx_lcq_cpl_ready[s]),
         .tx_lcq_row_pop    (tx_lcq_row_pop[s]),
         .tx_posted_sent    (tx_posted_sent[s]),
-        .tx_err_idle       (tx_err_idle[s])
+        .tx_err_idle       (tx_err_idle[s]),
+        .tx_lcq_idle       (tx_lcq_idle[s])
     );
 
     edy_lcq #(
@@ -549,6 +551,7 @@ module edy_ntb
         .cfg_lcq          (ctl_cfg[s]),
         .tx_lcq_cpl_ready (tx_lcq_cpl_ready[s]),
         .tx_lcq_row_pop   (tx_lcq_row_pop[s]),
+        .tx_lcq_idle      (tx_lcq_idle[s]),
         .lcq_oq_np_ready  (lcq_oq_np_ready[s]),
         .lcq_regs_rd_valid(lcq_regs_rd_valid[s]),
         .lcq_regs_rd_addr (lcq_regs_rd_addr[s]),

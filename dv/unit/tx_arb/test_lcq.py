@@ -342,6 +342,7 @@ async def start(dut, seed, **options):
     dut.tx_lcq_row_pop.value = 0
     # The side stays up in these tests; the input starts from a random value otherwise
     dut.err_lcq_down.value = 0
+    dut.tx_lcq_idle.value = 1
     await ClockCycles(dut.clk, 3)
     dut.rst_n.value = 1
     await bench.step(2)
