@@ -18,12 +18,21 @@ A TLP takes three cycles from the head of its source to the TX port.
 1. Every source feeds a two-entry head queue (``edy_tx_head``). On the way in we work out what the
    scheduler needs: the header as it will be sent, the payload length, the first payload dword's
    place in its row, the row count and the data credits. Each entry also keeps a flag that says
-   its stamp has been sent (see below). The queue's ready is its own ``not full``, so no source
-   waits on the scheduler's decision.
-2. The scheduler (``edy_tx_sched``) decides what the next beat carries, pops the heads and rows
+   its stamp has been sent (see below). The queue's ready is a register, loaded with the queue's
+   ``not full`` as it will be after this cycle's push and pop, so no source waits on the
+   scheduler's decision.
+2. In the same cycle the rows of the three row sources (crossing posted writes, rewritten and
+   local completions) are copied into a fetch buffer per source (``edy_tx_fetch``, see Row
+   fetch). The scheduler reads the buffers, never the sources.
+3. The scheduler (``edy_tx_sched``) decides what the next beat carries, pops the heads and rows
    it uses and registers them. It also registers the encoded header of every head and of both
-   abort lanes, and the beat only names the source of each lane's header.
-3. The packer (``edy_tx_pack``) rotates the rows into place, picks each lane's header and lays
+   abort lanes, and the beat only names the source of each lane's header. Its steps are modules
+   of their own. ``edy_tx_facts`` works out where each head would sit in either segment and
+   whether its order, stamp and credits allow it, ``edy_tx_pick`` chooses the TLPs of both
+   segments, ``edy_tx_take`` forms the pops and the credit take, and ``edy_tx_beat`` builds the
+   beat control and holds the beat registers. ``edy_tx_sched`` keeps the state that lives across
+   beats (the open TLP, the expected sequence numbers, the drains and the turns).
+4. The packer (``edy_tx_pack``) rotates the rows into place, picks each lane's header and lays
    it over the first dwords, and writes the beat into a four-beat queue toward the controller. The scheduler only
    issues a beat when that queue has room for it and for the beat ahead of it, so ``ready`` from
    the controller goes no further than the queue.
@@ -56,14 +65,54 @@ of each source carries the rows of its completions in header order.
      - the front rows, ``[0]`` first
    * - ``tx_lcq_row_pop[1:0]``
      - 2
-     - rows taken this cycle, ``[1]`` only with ``[0]``
+     - ready for rows, ``[1]`` only with ``[0]``; a row shown under it is taken this cycle
+   * - ``tx_lcq_idle``
+     - 1
+     - the egress holds no local completion header or row (Local completer)
 
 The rewriter's ports (``rw_tx_cpl_valid``, ``rw_tx_cpl``, ``tx_rw_cpl_ready``, ``rw_tx_row_valid``,
-``rw_tx_row``, ``tx_rw_row_pop``) have the same shape. A completion with data has
+``rw_tx_row``, ``tx_rw_row_pop``) have the same shape, except that ``tx_rw_row_pop`` names the rows
+taken this cycle unless ``RW_ROWS_READY`` is set (Row fetch). A completion with data has
 ``((lower_addr mod 64) + 4 x length + 63) / 64`` rows and one without data has none. Its rows may
 arrive after its header was taken, and the egress then waits for them. A local completion is never
 longer than the requester side's max payload size, because the local completion queue splits
 longer ones.
+
+Row fetch
+---------
+
+Each row source has a buffer of four rows (``FETCH_DEPTH``) between it and the scheduler, and the
+row pops toward the sources (``tx_oq_row_pop``, ``tx_rw_row_pop``, ``tx_lcq_row_pop``) leave its
+registers. A source can take the pop in one of two ways. For the ordering queue and the rewriter
+a parameter of ``edy_tx_arb`` says which (``OQ_ROWS_READY``, ``RW_ROWS_READY``).
+
+Exact pop (0)
+  We copy the rows that show, as far as there is room, in the cycle they show, and pop exactly
+  those in the next cycle. In that cycle they are still at the source's front, so only a row
+  behind them can be copied. A source therefore gives one row per cycle on average. This is how
+  the ordering queue and the rewriter take the pop today.
+
+Ready pop (1)
+  The pop is a ready, high for each row we have room for after this cycle, and the source gives
+  up the rows that show where it is high. We copy them in the same cycle, up to two a cycle.
+  The local completion queue takes its pop this way.
+
+A stream of 512-byte writes at offset 4 needs more than one row per cycle, because each write has
+nine rows and takes 8.5 beats. With exact pops 100 of them take 903 cycles, and with ready pops
+853, as many as with a pop from the decision. Aligned 512-byte writes have eight rows and run at
+full rate either way, as do completions of one row.
+
+Along with each row the buffer keeps its last flag and, for a last row of the crossing posted
+source, the bad flag of its TLP. That comes from ``oq_tx_row_tlp_bad``, or from
+``oq_tx_row_next_bad`` for a row behind the last row of the TLP before. A write that must be split
+starts only when its TLP is whole. If its last row is in the buffer it is. Otherwise the ordering
+queue's front is still inside the same TLP, so the registered ``oq_tx_row_tlp_done`` and
+``oq_tx_row_tlp_bad`` apply. Both are cleared for a cycle after a last row leaves the queue,
+because the queue then shows the flags of the next TLP.
+
+The local completion queue shows us only the rows of headers it has given us, that cycle's
+included. We copy every row we see, and the rows of headers that the queue drops toward a down
+side follow in the same queue.
 
 Packing
 -------
@@ -219,13 +268,62 @@ second beat, and ``ready`` is low again when the link is back. The closing beat 
 next cycle and ends the write with ``nullify`` when the controller takes it. The third and
 fourth beats are dropped.
 
-The heads of the request and completion sources
-and of the atomic engine are popped and dropped (the rows of either completion source too), one
-per source per cycle, and the abort queue drops two per cycle. The crossing posted source is not popped, because the far ordering queue flushes it, and
-its entries already in our head queue are dropped. ``tx_posted_sent`` follows ``oq_tx_seq_count``
+The heads of the request and completion sources and of the atomic engine are popped and dropped
+(the rows of either completion source too, through their fetch buffers), one per source per
+cycle, and the abort queue drops two per cycle. The crossing posted source is not popped, because
+the far ordering queue flushes it, and its entries already in our head queue and fetch buffer are
+dropped. Its ready is a register, so it can still be high in the first down cycle, when the queue
+shows nothing. The error unit raises ``err_tx_down`` in the cycle after ``link_up`` falls, so the
+posted fetch buffer copies no row in the cycle of the fall, and no exact pop names a row that the
+flushing queue no longer shows. ``tx_posted_sent`` follows ``oq_tx_seq_count``
 of the far queue, and the next two expected sequence numbers follow ``oq_tx_seq_next`` and
 ``oq_tx_seq_after``, so they agree again when the side comes back. ``tx_err_idle`` is high when no
 TLP is open in the scheduler or at the port and the beat queue is empty.
+
+Unit boundary
+-------------
+
+Every output toward another unit leaves a register, and every input from another unit passes at
+most a short piece of logic before a register, so the egress takes about half of each crossing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - direction
+     - timing
+   * - ``tx_oq_post_ready``, ``tx_atm_post_ready``, ``tx_trk_np_ready``, ``tx_rw_cpl_ready``,
+       ``tx_lcq_cpl_ready``
+     - out
+     - register of the head queue
+   * - ``tx_rw_abort_ready``
+     - out
+     - register of the abort queue, room for two after this cycle
+   * - ``tx_oq_row_pop``, ``tx_rw_row_pop``, ``tx_lcq_row_pop``
+     - out
+     - register of the fetch buffer
+   * - ``tx_posted_sent``, ``tx_lcq_idle``
+     - out
+     - register
+   * - ``tx_err_idle``
+     - out
+     - AND of two registers
+   * - source valids and headers
+     - in
+     - valid and ready into the write enables of the head queue, the header through the candidate
+       fields into its entry
+   * - ``oq_tx_row_valid``, ``rw_tx_row_valid``, ``lcq_tx_row_valid``, rows and last flags
+     - in
+     - the copy count and write enables of the fetch buffer, the row into its entry
+   * - ``oq_tx_row_tlp_done``, ``oq_tx_row_tlp_bad``, ``oq_tx_row_next_bad``
+     - in
+     - into the fetch buffer's registers
+   * - ``rw_tx_abort_valid``, ``rw_tx_abort``
+     - in
+     - into the write enables and entries of the abort queue
+   * - ``err_tx_down``
+     - in
+     - gates the decision at its end, clears the posted fetch buffer
 
 Local completer
 ---------------
@@ -250,6 +348,12 @@ its completion waits in order until the data returns.
 
 The completer ID is this side's own bus/device/function; requester ID, tag, TC and attributes come
 from the request.
+
+After a link drop the local completer reports its flush (``lcq_err_flush_done``) once the egress
+owes it nothing and holds nothing of its own. The egress says the latter with ``tx_lcq_idle``, a
+register that is high when the local completion head queue and fetch buffer are empty, nothing
+was pushed into either in the cycle before, and no local completion is open or being drained. The
+flush therefore does not depend on how deep the head queue or the fetch buffer is.
 
 Verification
 ------------

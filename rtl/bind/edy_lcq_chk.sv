@@ -82,7 +82,8 @@ module edy_lcq_chk
     32'(row_count) + 32'(regs_open) + 32'(sync_open) <= 32'(rows_held_q));
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!armed)
-    (regs_lcq_rd_valid || sync_lcq_rd_valid) |-> row_count < 4'(ROW_DEPTH) || tx_lcq_row_pop != '0);
+    (regs_lcq_rd_valid || sync_lcq_rd_valid) |-> row_count < 4'(ROW_DEPTH) ||
+      (tx_lcq_row_pop & lcq_tx_row_valid) != '0);
 
   // Egress handshakes
   // A completion on offer is withdrawn only when its side goes down
@@ -93,10 +94,9 @@ module edy_lcq_chk
   )));
   a_rows_in_order :
   assert property (@(posedge clk) disable iff (!armed) lcq_tx_row_valid[1] |-> lcq_tx_row_valid[0]);
+  // The row pop is a ready, so it may stand over a row that is not shown
   a_pop_pairs :
   assert property (@(posedge clk) disable iff (!armed) tx_lcq_row_pop[1] |-> tx_lcq_row_pop[0]);
-  a_pop_valid :
-  assert property (@(posedge clk) disable iff (!armed) (tx_lcq_row_pop & ~lcq_tx_row_valid) == '0);
   a_input_refused_in_reset_exit :
   assert property (@(posedge clk) $rose(rst_n) |-> !lcq_oq_np_ready);
 
@@ -228,7 +228,7 @@ module edy_lcq_chk
   c_rows_full :
   cover property (@(posedge clk) disable iff (!armed) rows_held_q == 4'(ROW_DEPTH));
   c_two_pops :
-  cover property (@(posedge clk) disable iff (!armed) tx_lcq_row_pop == 2'b11);
+  cover property (@(posedge clk) disable iff (!armed) (tx_lcq_row_pop & lcq_tx_row_valid) == 2'b11);
 
 endmodule
 

@@ -140,30 +140,39 @@ module edy_tx_arb_chk
   // Row pops
   a_oq_pop_order :
   assert property (@(posedge clk) disable iff (!armed) oq_tx_row_pop[1] |-> oq_tx_row_pop[0]);
-  a_oq_pop_present :
-  assert property (@(posedge clk) disable iff (!armed) (oq_tx_row_pop & ~oq_tx_row_valid) == '0);
+
   a_rw_pop_order :
   assert property (@(posedge clk) disable iff (!armed) rw_tx_row_pop[1] |-> rw_tx_row_pop[0]);
-  a_rw_pop_present :
-  assert property (@(posedge clk) disable iff (!armed) (rw_tx_row_pop & ~rw_tx_row_valid) == '0);
+
   a_lcq_pop_order :
   assert property (@(posedge clk) disable iff (!armed) lcq_tx_row_pop[1] |-> lcq_tx_row_pop[0]);
-  a_lcq_pop_present :
-  assert property (@(posedge clk) disable iff (!armed) (lcq_tx_row_pop & ~lcq_tx_row_valid) == '0);
 
-  // Every ready and pop toward a source leaves a register, so it is checked
-  // against what this side saw in the cycle before. A pop takes only rows
-  // that were at the source's front then, and while down the posted rows are
-  // left to the far side's flush.
-  a_oq_pop_seen :
+
+  // Every ready and row pop toward a source leaves a register. A row pop is
+  // a ready, so it only promises room for the rows it stands over, and a row
+  // shown under it is copied in that cycle.
+  a_oq_pop_room :
   assert property (@(posedge clk) disable iff (!armed)
-    oq_tx_row_pop[0] |-> $past(oq_tx_row_valid[0]) && !$past(err_tx_down));
-  a_rw_pop_seen :
+    oq_tx_row_pop[1] |-> fetch_count[0] <= FETCH_COUNT_W'(FETCH_DEPTH - 2));
+  a_rw_pop_room :
   assert property (@(posedge clk) disable iff (!armed)
-    rw_tx_row_pop[0] |-> $past(rw_tx_row_valid[0]));
-  a_lcq_pop_seen :
+    rw_tx_row_pop[1] |-> fetch_count[1] <= FETCH_COUNT_W'(FETCH_DEPTH - 2));
+  a_lcq_pop_room :
   assert property (@(posedge clk) disable iff (!armed)
-    lcq_tx_row_pop[0] |-> $past(lcq_tx_row_valid[0]));
+    lcq_tx_row_pop[1] |-> fetch_count[2] <= FETCH_COUNT_W'(FETCH_DEPTH - 2));
+  a_oq_copied :
+  assert property (@(posedge clk) disable iff (!armed)
+    !err_tx_down && (oq_tx_row_pop & oq_tx_row_valid) == 2'b11 |=>
+      fetch_count[0] >= FETCH_COUNT_W'(2));
+  a_rw_copied :
+  assert property (@(posedge clk) disable iff (!armed)
+    (rw_tx_row_pop & rw_tx_row_valid) == 2'b11 |=> fetch_count[1] >= FETCH_COUNT_W'(2));
+  a_lcq_copied :
+  assert property (@(posedge clk) disable iff (!armed)
+    (lcq_tx_row_pop & lcq_tx_row_valid) == 2'b11 |=> fetch_count[2] >= FETCH_COUNT_W'(2));
+  a_down_no_posted_rows :
+  assert property (@(posedge clk) disable iff (!armed)
+    err_tx_down && $past(err_tx_down) |-> oq_tx_row_pop == '0);
   a_head_ready_room :
   assert property (@(posedge clk) disable iff (!armed) (head_ready & head_full) == '0);
   a_abort_ready_room :
@@ -390,7 +399,9 @@ module edy_tx_arb_chk
   cover property (@(posedge clk) disable iff (!armed)
     fetch_count[0] == FETCH_COUNT_W'(FETCH_DEPTH) && err_tx_down);
   c_oq_pop_two :
-  cover property (@(posedge clk) disable iff (!armed) oq_tx_row_pop == 2'b11);
+  cover property (@(posedge clk) disable iff (!armed) (oq_tx_row_pop & oq_tx_row_valid) == 2'b11);
+  c_lcq_pop_two :
+  cover property (@(posedge clk) disable iff (!armed) (lcq_tx_row_pop & lcq_tx_row_valid) == 2'b11);
 
   logic unused_inputs;
   assign unused_inputs = ^{oq_tx_post_valid, cfg_tx, tx_rw_abort_ready};

@@ -560,17 +560,20 @@ module edy_lcq
   );
 
   // Rows of dropped headers leave at the front, up to two a cycle, and the
-  // egress sees no row until they are gone. The egress fetches every row it
-  // sees, so it is shown only the rows of headers it has been given, this
-  // cycle's included.
+  // egress sees no row until they are gone. The egress pop is a ready from a
+  // register, and a row goes where it is high and the row is shown. The
+  // egress fetches every row it is shown, so it sees only the rows of headers
+  // it has been given, this cycle's included.
   logic [TALLY_W-1:0] owed_shown;
+  logic [            1:0] row_taken;
 
   assign drop_pop[0] = row_valid[0] && (drop_rows_q != '0);
   assign drop_pop[1] = row_valid[1] && (drop_rows_q > TALLY_W'(1));
   assign owed_shown = owed_rows_q + (hdr_give ? head_rows : '0);
   assign lcq_tx_row_valid[0] = (drop_rows_q == '0) && row_valid[0] && (owed_shown != '0);
   assign lcq_tx_row_valid[1] = (drop_rows_q == '0) && row_valid[1] && (owed_shown > TALLY_W'(1));
-  assign row_pop = tx_lcq_row_pop | drop_pop;
+  assign row_taken = tx_lcq_row_pop & lcq_tx_row_valid;
+  assign row_pop = row_taken | drop_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -578,7 +581,7 @@ module edy_lcq
       drop_rows_q <= '0;
     end else begin
       owed_rows_q <= owed_rows_q + (hdr_give ? head_rows : '0)
-          - TALLY_W'(tx_lcq_row_pop[0]) - TALLY_W'(tx_lcq_row_pop[1]);
+          - TALLY_W'(row_taken[0]) - TALLY_W'(row_taken[1]);
       drop_rows_q <= drop_rows_q + (hdr_drop ? head_rows : '0)
           - TALLY_W'(drop_pop[0]) - TALLY_W'(drop_pop[1]);
     end

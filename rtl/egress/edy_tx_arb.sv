@@ -349,7 +349,8 @@ module edy_tx_arb
   assign head_row[SRC_RW]   = '0;
   assign head_row[SRC_LCQ]  = '0;
 
-  // Row prefetch of the three row sources
+  // Row prefetch of the three row sources. While down the far queue
+  // flushes its own rows, so the posted buffer is emptied.
   logic [ROWS_PER_SLOT-1:0] oq_row_valid;
   row_t [ROWS_PER_SLOT-1:0] oq_row;
   logic [ROWS_PER_SLOT-1:0] oq_row_last;

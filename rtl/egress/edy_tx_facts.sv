@@ -95,37 +95,56 @@ module edy_tx_facts
   end
 
   // Open TLP
+  logic cont_need;
+  logic cont_row_ok;
+  logic cont_ends;
+  logic cont_ends_seg0;
   logic cont_pop_last;
+  logic cont_trunc;
+  logic cont_over;
+  logic cont_bad;
+  logic cont_hand_over;
 
-  assign cont.need = open_q.valid && (open_q.rows_left != '0);
+  assign cont_need = open_q.valid && (open_q.rows_left != '0);
 
   always_comb begin
     case (open_q.src)
-      SRC_OQ:  cont.row_ok = !cont.need || oq_facts_row_valid[0];
-      SRC_RW:  cont.row_ok = !cont.need || rw_facts_row_valid[0];
-      SRC_LCQ: cont.row_ok = !cont.need || lcq_facts_row_valid[0];
-      default: cont.row_ok = 1'b1;
+      SRC_OQ:  cont_row_ok = !cont_need || oq_facts_row_valid[0];
+      SRC_RW:  cont_row_ok = !cont_need || rw_facts_row_valid[0];
+      SRC_LCQ: cont_row_ok = !cont_need || lcq_facts_row_valid[0];
+      default: cont_row_ok = 1'b1;
     endcase
   end
 
-  assign cont.ends = (open_q.rem_dw <= BEAT_DW);
-  assign cont.ends_seg0 = (open_q.rem_dw <= SEG_DW);
-  assign cont_pop_last = cont.need && (open_q.src == SRC_OQ) && oq_facts_row_last[0];
-  assign cont.trunc = cont_pop_last && (open_q.rows_left > ROWS_W'(1));
-  assign cont.over = cont.need && (open_q.src == SRC_OQ) && open_q.final_piece &&
+  assign cont_ends = (open_q.rem_dw <= BEAT_DW);
+  assign cont_ends_seg0 = (open_q.rem_dw <= SEG_DW);
+  assign cont_pop_last = cont_need && (open_q.src == SRC_OQ) && oq_facts_row_last[0];
+  assign cont_trunc = cont_pop_last && (open_q.rows_left > ROWS_W'(1));
+  assign cont_over = cont_need && (open_q.src == SRC_OQ) && open_q.final_piece &&
       !oq_facts_row_last[0] && (open_q.rows_left == ROWS_W'(1));
-  assign cont.bad = open_q.bad || (cont_pop_last && oq_facts_tlp_bad) || cont.trunc || cont.over;
+  assign cont_bad = open_q.bad || (cont_pop_last && oq_facts_tlp_bad) || cont_trunc || cont_over;
 
   // A TLP from the same source may follow in segment 1 once this one has
   // handed over its last row cleanly
   always_comb begin
-    cont.hand_over = 1'b1;
+    cont_hand_over = 1'b1;
     if (open_q.src == SRC_OQ) begin
-      if (cont.need) cont.hand_over = open_q.final_piece ? oq_facts_row_last[0] : 1'b1;
-      else cont.hand_over = open_q.clean;
+      if (cont_need) cont_hand_over = open_q.final_piece ? oq_facts_row_last[0] : 1'b1;
+      else cont_hand_over = open_q.clean;
     end
-    cont.hand_over = cont.hand_over && !cont.bad;
+    cont_hand_over = cont_hand_over && !cont_bad;
   end
+
+  assign cont = '{
+          need: cont_need,
+          row_ok: cont_row_ok,
+          ends: cont_ends,
+          ends_seg0: cont_ends_seg0,
+          trunc: cont_trunc,
+          over: cont_over,
+          bad: cont_bad,
+          hand_over: cont_hand_over
+      };
 
   // Whole-write check for a write that must be split
   assign whole_ok = oq_facts_row_valid[0] && oq_facts_tlp_done && !oq_facts_tlp_bad;

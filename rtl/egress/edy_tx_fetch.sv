@@ -1,9 +1,8 @@
-// Row prefetch of one egress source. Rows are copied from the source's front
-// as soon as they show and there is room, and the pop that takes them leaves
-// a register in the next cycle. The scheduler decides from the front of this
-// buffer, so neither the source's rows nor our pops pass the decision. A row
-// stays at the source's front until its pop, so only rows behind the ones
-// being popped are new, which allows one row per cycle on average.
+// Row prefetch of one egress source. The scheduler decides from the front
+// of this buffer, so neither the source's rows nor the decision reach the
+// other side. The pop toward the source is a ready from a register, high for
+// each row we will have room for, and the source gives up the rows it shows
+// under it. We copy them in the same cycle, up to two a cycle.
 module edy_tx_fetch
   import edy_pkg::*;
 #(
@@ -49,29 +48,32 @@ module edy_tx_fetch
   logic [  PTR_W-1:0] read_ptr;
   logic [  PTR_W-1:0] write_ptr;
   logic [COUNT_W-1:0] count;
-  logic [        1:0] fly;
+  logic [COUNT_W-1:0] count_next;
+  logic [COUNT_W-1:0] space_next;
+  logic [        1:0] taken;
   logic [        1:0] take;
-  logic [        1:0] fresh;
-  logic [        1:0] pops;
-  logic [COUNT_W-1:0] space;
 
-  // Rows in flight are still at the source's front, ahead of the new ones
-  assign fly   = 2'(fetch_src_pop[0]) + 2'(fetch_src_pop[1]);
-  assign space = COUNT_W'(DEPTH) - count;
+  // Rows that leave the source in this cycle. Rows are shown packed and the
+  // ready is packed, so the taken rows are too.
+  assign taken = src_fetch_valid & fetch_src_pop & {2{!fetch_clear}};
+  assign take = 2'(taken[0]) + 2'(taken[1]);
+  assign fetch_take = taken[0];
+
+  // The scheduler's pop comes late, so the count and pointer after each pop
+  // count are formed ahead and the pop only picks one
+  logic [2:0][COUNT_W-1:0] count_after;
+  logic [2:0][  PTR_W-1:0] read_after;
 
   always_comb begin
-    case (fly)
-      2'd0:    fresh = 2'(src_fetch_valid[0]) + 2'(src_fetch_valid[1]);
-      2'd1:    fresh = 2'(src_fetch_valid[1]);
-      default: fresh = 2'd0;
-    endcase
-    take = fresh;
-    if (COUNT_W'(take) > space) take = 2'(space);
-    if (fetch_clear) take = 2'd0;
+    for (int k = 0; k < 3; k++) begin
+      count_after[k] = count + COUNT_W'(take) - COUNT_W'(k);
+      read_after[k]  = read_ptr + PTR_W'(k);
+    end
   end
 
-  assign pops = 2'(sched_fetch_pop[0]) + 2'(sched_fetch_pop[1]);
-  assign fetch_take = (take != 2'd0);
+  assign count_next = sched_fetch_pop[1] ? count_after[2] :
+                      sched_fetch_pop[0] ? count_after[1] : count_after[0];
+  assign space_next = COUNT_W'(DEPTH) - count_next;
 
   // Bad flag of each front row that ends its TLP
   logic [1:0] bad_in;
@@ -79,15 +81,15 @@ module edy_tx_fetch
   assign bad_in[0] = src_fetch_tlp_bad;
   assign bad_in[1] = src_fetch_last[0] ? src_fetch_tlp_bad_next : src_fetch_tlp_bad;
 
-  // Storage. The data select depends on registers only.
+  // Storage
   always_ff @(posedge clk) begin
     for (int e = 0; e < DEPTH; e++) begin
-      if (take != 2'd0 && write_ptr == PTR_W'(e)) begin
-        entry_row[e]  <= (fly == 2'd0) ? src_fetch_row[0] : src_fetch_row[1];
-        entry_last[e] <= (fly == 2'd0) ? src_fetch_last[0] : src_fetch_last[1];
-        entry_bad[e]  <= (fly == 2'd0) ? bad_in[0] : bad_in[1];
+      if (taken[0] && write_ptr == PTR_W'(e)) begin
+        entry_row[e]  <= src_fetch_row[0];
+        entry_last[e] <= src_fetch_last[0];
+        entry_bad[e]  <= bad_in[0];
       end
-      if (take == 2'd2 && write_ptr + PTR_W'(1) == PTR_W'(e)) begin
+      if (taken[1] && write_ptr + PTR_W'(1) == PTR_W'(e)) begin
         entry_row[e]  <= src_fetch_row[1];
         entry_last[e] <= src_fetch_last[1];
         entry_bad[e]  <= bad_in[1];
@@ -107,10 +109,10 @@ module edy_tx_fetch
       count <= '0;
       fetch_src_pop <= '0;
     end else begin
-      read_ptr <= read_ptr + PTR_W'(pops);
+      read_ptr <= sched_fetch_pop[1] ? read_after[2] : sched_fetch_pop[0] ? read_after[1] : read_after[0];
       write_ptr <= write_ptr + PTR_W'(take);
-      count <= count + COUNT_W'(take) - COUNT_W'(pops);
-      fetch_src_pop <= {take == 2'd2, take != 2'd0};
+      count <= count_next;
+      fetch_src_pop <= {space_next >= COUNT_W'(2), space_next != '0};
     end
   end
 
@@ -122,15 +124,14 @@ module edy_tx_fetch
 
   if (ENDS) begin : g_ends
     // End of the front TLP. When its last row is not here yet, the source's
-    // own front is still inside it, so its registered flags apply. A pop of
-    // a last row moves the source to the next TLP, so they are dropped for a
-    // cycle.
+    // own front is still inside it, so its registered flags apply. A last row
+    // that leaves the source moves it to the next TLP, so they are dropped for
+    // a cycle.
     logic src_done_q;
     logic src_bad_q;
     logic leaving;
 
-    assign leaving = (fetch_src_pop[0] && src_fetch_last[0]) ||
-        (fetch_src_pop[1] && src_fetch_last[1]);
+    assign leaving = (taken[0] && src_fetch_last[0]) || (taken[1] && src_fetch_last[1]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

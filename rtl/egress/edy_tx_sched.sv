@@ -373,15 +373,25 @@ module edy_tx_sched
     end
   end
 
-  // Extra rows of a write longer than its header are drained
+  // Extra rows of a write longer than its header are drained. While a
+  // drain runs its pops do not depend on the decision, so they are formed
+  // here again to keep the decision off the drain registers.
+  logic [1:0] oq_drain_pop;
+  logic [1:0] rw_drain_pop;
+  logic [1:0] lcq_drain_pop;
+
+  assign oq_drain_pop = {oq_sched_row_valid[1] && !oq_sched_row_last[0], oq_sched_row_valid[0]};
+  assign rw_drain_pop = {rw_sched_row_valid[1] && (rw_drain > ROWS_W'(1)), rw_sched_row_valid[0]};
+  assign lcq_drain_pop = {lcq_sched_row_valid[1] && (lcq_drain > ROWS_W'(1)), lcq_sched_row_valid[0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oq_drain <= 1'b0;
     end else if (err_sched_down) begin
       oq_drain <= 1'b0;
     end else if (oq_drain) begin
-      oq_drain <= !((sched_oq_row_pop[0] && oq_sched_row_last[0])
-                    || (sched_oq_row_pop[1] && oq_sched_row_last[1]));
+      oq_drain <= !((oq_drain_pop[0] && oq_sched_row_last[0])
+                    || (oq_drain_pop[1] && oq_sched_row_last[1]));
     end else begin
       oq_drain <= drop_go || (cont_go && cont.over)
                 || (first.go && first.src == SRC_OQ && first.over)
@@ -398,7 +408,7 @@ module edy_tx_sched
     end else if (rw_discard) begin
       rw_drain <= head_sched_cand[SRC_RW].rows;
     end else if (rw_drain != '0) begin
-      rw_drain <= rw_drain - ROWS_W'(sched_rw_row_pop[0]) - ROWS_W'(sched_rw_row_pop[1]);
+      rw_drain <= rw_drain - ROWS_W'(rw_drain_pop[0]) - ROWS_W'(rw_drain_pop[1]);
     end
   end
 
@@ -410,7 +420,7 @@ module edy_tx_sched
     end else if (lcq_discard) begin
       lcq_drain <= head_sched_cand[SRC_LCQ].rows;
     end else if (lcq_drain != '0) begin
-      lcq_drain <= lcq_drain - ROWS_W'(sched_lcq_row_pop[0]) - ROWS_W'(sched_lcq_row_pop[1]);
+      lcq_drain <= lcq_drain - ROWS_W'(lcq_drain_pop[0]) - ROWS_W'(lcq_drain_pop[1]);
     end
   end
 

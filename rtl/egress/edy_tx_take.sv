@@ -108,7 +108,8 @@ module edy_tx_take
     end
   end
 
-  assign take_split_start = (first.go && first.src == SRC_OQ) || (second.go && second.src == SRC_OQ);
+  assign take_split_start = (first.go && first.src == SRC_OQ)
+                          || (second.go && second.src == SRC_OQ);
   assign take_split_clear = err_take_down || drop_go;
 
   // Credits are taken when a TLP starts. A nullified TLP keeps them, and the

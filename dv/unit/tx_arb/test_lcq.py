@@ -222,9 +222,11 @@ class LcqBench:
             if not self.sync_ready_now:
                 self.errors.append(f"cycle {self.cycle}: memory access offered without ready")
             self.serve_access(int(dut.lcq_sync_access.value))
+        # The egress pop is a ready, so a row goes only where it is shown
         rows = int(dut.lcq_tx_row.value)
+        taken = self.pops_now & int(dut.lcq_tx_row_valid.value)
         for index in range(2):
-            if self.pops_now >> index & 1:
+            if taken >> index & 1:
                 self.rows.append((rows >> (512 * index)) & ROW_MASK)
         if int(dut.lcq_tx_cpl_valid.value) and self.ready_now:
             self.take_cpl(int(dut.lcq_tx_cpl.value))

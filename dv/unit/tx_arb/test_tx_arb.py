@@ -1,5 +1,6 @@
 """Unit tests of the egress arbiter and packer."""
 
+import collections
 import random
 
 import cocotb
@@ -837,3 +838,132 @@ async def test_posted_turn_beside_abort(dut):
     await drain(env)
     order = [cls for cls, _, size in env.seen if cls == model.POSTED or size > 3]
     assert order == [model.POSTED, model.COMPLETION], f"write and completion left as {order}"
+
+
+@cocotb.test()
+async def test_row_pops_back_to_back(dut):
+    """Row pops from registers keep long writes and one-row completions at full rate"""
+    env = await start(dut, seed=41)
+    first = len(env.pop_trace)
+    beats, cycles = await throughput(env, 0, count=40)
+    rows = sum(entry[0] for entry in env.pop_trace[first:])
+    dut._log.info(f"aligned: 40 writes in {beats} beats, {cycles} cycles, {rows} rows popped")
+    assert rows == 40 * 8, f"{rows} rows popped for 40 aligned writes of 8 rows"
+    assert cycles <= 40 * 8.5 + 12, f"{cycles} cycles for 40 aligned writes"
+    # Nine rows in 8.5 beats need two rows in some cycles
+    first = len(env.pop_trace)
+    beats, cycles = await throughput(env, 4, count=40)
+    pairs = sum(1 for entry in env.pop_trace[first:] if entry[0] == 2)
+    dut._log.info(f"offset 4: 40 writes in {beats} beats, {cycles} cycles, {pairs} pops of two")
+    assert cycles <= 40 * 8.5 + 12, f"{cycles} cycles for 40 unaligned writes"
+    assert pairs > 0, "the source never gave two rows in one cycle"
+    # Completions of one row each from both completion sources. With 8 dwords
+    # each fills a beat, so they leave one per beat.
+    for index in range(60):
+        env.add_completion(0, payload(env.rng, 8), tag=index, stamp=0)
+        env.add_completion(0, payload(env.rng, 8), source="lcq", tag=index, stamp=0)
+    first = len(env.pop_trace)
+    cycles = 0
+    while env.pending():
+        await env.step()
+        cycles += 1
+        assert cycles < 1000, "stalled"
+    env.check_clean()
+    taken = env.pop_trace[first:]
+    dut._log.info(f"120 completions of 8 dwords in {cycles} cycles")
+    assert sum(entry[1] for entry in taken) == 60 and sum(entry[2] for entry in taken) == 60
+    assert cycles <= 120 + 12, f"{cycles} cycles for 120 one-row completions"
+
+
+@cocotb.test()
+async def test_pop_beside_push(dut):
+    """A TLP whose header and rows show at an empty source in one cycle leaves as fast as before"""
+    env = await start(dut, seed=42)
+    rng = env.rng
+    cases = [("oq", 0), ("oq", 44), ("rw", 0x20), ("lcq", 0x8)]
+    for source, offset in cases:
+        await env.step(10)
+        assert env.oq_rows.rows == collections.deque() or source != "oq"
+        first_beat = env.beats
+        first_pop = len(env.pop_trace)
+        start_cycle = env.cycle
+        if source == "oq":
+            env.add_posted(0x3000 + offset, payload(rng, 16))
+        else:
+            env.add_completion(offset, payload(rng, 4), source=source, stamp=0)
+        while env.beats == first_beat:
+            await env.step()
+        latency = env.cycle - 1 - start_cycle
+        lane = {"oq": 0, "rw": 1, "lcq": 2}[source]
+        pop_cycles = [index for index, entry in enumerate(env.pop_trace[first_pop:]) if entry[lane]]
+        dut._log.info(f"{source} at {offset:#x}: port after {latency} cycles, first row taken in cycle "
+                      f"{pop_cycles[0] if pop_cycles else None}")
+        assert latency <= 3, f"{source} at {offset:#x}: {latency} cycles"
+        assert pop_cycles and pop_cycles[0] <= 1, f"{source}: first row taken late"
+    await drain(env)
+
+
+@cocotb.test()
+async def test_row_backpressure_both_sides(dut):
+    """Rows of every row source come late while the controller stalls at random"""
+    env = await start(dut, seed=43)
+    env.ready_prob = 0.5
+    rng = env.rng
+    for index in range(50):
+        addr, data, first_be, last_be = random_write(env, rng, max_dw=96)
+        env.add_posted(addr, data, first_be, last_be, row_delay=rng.randint(0, 4), tag=index)
+        env.add_completion(4 * rng.randrange(0, 32), payload(rng, rng.randint(1, 40)), tag=index,
+                           row_delay=rng.randint(0, 4))
+        env.add_completion(4 * rng.randrange(0, 16), payload(rng, rng.randint(1, 24)), source="lcq",
+                           tag=index, row_delay=rng.randint(0, 4))
+        await env.step(rng.randint(0, 5))
+    await drain(env, limit=8000)
+
+
+@cocotb.test()
+async def test_link_drop_fetch_full(dut):
+    """A drop with the row fetch full: its rows go, no posted pop leaves, and fresh traffic follows"""
+    env = await start(dut, seed=44)
+    rng = env.rng
+    env.ready_prob = 0.0
+    for index in range(12):
+        env.add_posted(0x40_0000 + 4096 * index, payload(rng, 128), tag=index)
+        env.add_completion(0, payload(rng, 64), tag=index)
+        env.add_completion(0x8, payload(rng, 32), source="lcq", tag=index)
+    for _ in range(40):
+        await env.step()
+    depth = 4
+    counts = [int(getattr(dut, name).count.value) for name in ("u_oq_fetch", "u_rw_fetch", "u_lcq_fetch")]
+    assert counts == [depth] * 3, f"fetch counts {counts} with the controller stalled"
+    assert sum(sum(entry) for entry in env.pop_trace[-3:]) == 0, "rows popped into a full fetch"
+    env.down = True
+    env.link_up = False
+    down_start = len(env.pop_trace)
+    # Down follows the fall of link_up by a cycle, and the buffer is empty after it
+    await env.step(3)
+    assert int(dut.u_oq_fetch.count.value) == 0, "posted rows kept while down"
+    await env.step(1)
+    env.oq_headers.clear()
+    env.oq_rows.clear()
+    await env.step(80)
+    assert sum(entry[0] for entry in env.pop_trace[down_start:]) == 0, "posted rows popped while down"
+    assert env.oq_pops_while_down == 0
+    assert int(dut.tx_err_idle.value) == 1, "egress not idle while down"
+    assert int(dut.tx_lcq_idle.value) == 1, "local completer rows still held while down"
+    assert not env.rw_rows.rows and not env.lcq_rows.rows, "completion rows not drained"
+    assert int(dut.tx_posted_sent.value) == env.enqueued
+    env.down = False
+    env.link_up = True
+    env.ready_prob = 1.0
+    for queue in env.expect.values():
+        queue.clear()
+    env.errors.clear()
+    env.dropped = set(range(1, env.enqueued + 1))
+    await env.step(4)
+    for index in range(20):
+        addr, data, first_be, last_be = random_write(env, rng, max_dw=64)
+        env.add_posted(addr, data, first_be, last_be, tag=index)
+        env.add_completion(0x4, payload(rng, 3), tag=index)
+        env.add_completion(0x8, payload(rng, 2), source="lcq", tag=index)
+        await env.step(rng.randint(0, 3))
+    await drain(env)

@@ -87,8 +87,8 @@ class RowStream:
         return front
 
     def pop(self, count, cycle):
-        front = self.visible(cycle)
-        assert count <= len(front), f"popped {count} rows with {len(front)} present"
+        """The pop is a ready: the rows shown under it go"""
+        count = min(count, len(self.visible(cycle)))
         for _ in range(count):
             self.rows.popleft()
 
@@ -113,6 +113,8 @@ class Env:
 
         self.oq_headers = collections.deque()
         self.oq_rows = RowStream()
+        # Rows taken from each row source per cycle: crossing posted, rewriter, local
+        self.pop_trace = []
         self.atm = collections.deque()
         self.trk = collections.deque()
         self.rw_headers = collections.deque()
@@ -142,6 +144,9 @@ class Env:
         self.consumed = {"P": [0, 0], "NP": [0, 0], "CPL": [0, 0]}
         self.errors = []
         self.oq_pops_while_down = 0
+        self.link_up_before = True
+        self.err_down = False
+        self.err_down_before = False
 
     def reset_all(self):
         """Reset of the whole block: every neighbour starts again as well"""
@@ -258,15 +263,19 @@ class Env:
         dut.ctl_tx_ready.value = int(self.ready_now)
         dut.ctl_tx_credit.value = self.credit_value()
         dut.cfg_tx.value = self.cfg_value()
-        dut.err_tx_down.value = int(self.down)
+        # The error unit raises the down state no earlier than the cycle after
+        # link_up falls and holds it while the test keeps the side down
+        self.err_down = self.down and (self.err_down_before or not self.link_up_before)
+        dut.err_tx_down.value = int(self.err_down)
         dut.oq_tx_seq_count.value = self.enqueued
         dut.oq_tx_seq_next.value = self.enqueued + 1
         dut.oq_tx_seq_after.value = self.enqueued + 2
 
+        # The far queue shows nothing while it flushes toward a down side
         head = self.oq_headers[0] if self.oq_headers else None
-        dut.oq_tx_post_valid.value = int(head is not None)
+        dut.oq_tx_post_valid.value = int(head is not None and not self.err_down)
         dut.oq_tx_post_hdr.value = pack([(pack_hdr(head.hdr), HDR_W), (head.seq, SEQ_W), (0, 3)]) if head else 0
-        front = self.oq_rows.visible(self.cycle)
+        front = [] if self.err_down else self.oq_rows.visible(self.cycle)
         dut.oq_tx_row_valid.value = (1 << len(front)) - 1
         dut.oq_tx_row.value = sum(entry[0] << (ROW_W * index) for index, entry in enumerate(front))
         dut.oq_tx_row_last.value = sum(int(entry[1]) << index for index, entry in enumerate(front))
@@ -329,12 +338,20 @@ class Env:
                 self.errors.append(f"cycle {self.cycle}: a port moved during reset")
             self.cycle += 1
             return
-        if self.oq_headers and int(dut.tx_oq_post_ready.value):
-            if self.down:
+        # The ready is a register, so it may still be high in the first cycle
+        # of a drop, when nothing is shown
+        if int(dut.tx_oq_post_ready.value):
+            if self.err_down and self.err_down_before:
                 self.oq_pops_while_down += 1
-            self.oq_headers.popleft()
+            if self.oq_headers and not self.err_down:
+                self.oq_headers.popleft()
+        self.link_up_before = self.link_up
+        self.err_down_before = self.err_down
+        taken = []
         pops = int(dut.tx_oq_row_pop.value)
-        self.oq_rows.pop(bin(pops).count("1"), self.cycle)
+        taken.append(min(bin(pops).count("1"), 0 if self.err_down else len(self.oq_rows.visible(self.cycle))))
+        if not self.err_down:
+            self.oq_rows.pop(bin(pops).count("1"), self.cycle)
         if pops == 2:
             self.errors.append(f"cycle {self.cycle}: oq row pop[1] without pop[0]")
         if self.atm and int(dut.tx_atm_post_ready.value):
@@ -344,11 +361,14 @@ class Env:
         if self.rw_headers and int(dut.tx_rw_cpl_ready.value):
             self.rw_headers.popleft()
         pops = int(dut.tx_rw_row_pop.value)
+        taken.append(min(bin(pops).count("1"), len(self.rw_rows.visible(self.cycle))))
         self.rw_rows.pop(bin(pops).count("1"), self.cycle)
         if self.lcq and int(dut.tx_lcq_cpl_ready.value):
             self.lcq.popleft()
         pops = int(dut.tx_lcq_row_pop.value)
+        taken.append(min(bin(pops).count("1"), len(self.lcq_rows.visible(self.cycle))))
         self.lcq_rows.pop(bin(pops).count("1"), self.cycle)
+        self.pop_trace.append(tuple(taken))
         if pops == 2:
             self.errors.append(f"cycle {self.cycle}: lcq row pop[1] without pop[0]")
         if int(dut.tx_rw_abort_ready.value):

@@ -162,6 +162,7 @@ module edy_tx_sched_formal
   row_t                                         carry1;
   row_t                                         new1;
   logic                                         idle;
+  logic                                         lcq_busy;
 
   edy_tx_sched u_sched (
       .clk                        (clk),
@@ -208,7 +209,8 @@ module edy_tx_sched_formal
       .sched_pack_new0_s2         (new0),
       .sched_pack_carry1_s2       (carry1),
       .sched_pack_new1_s2         (new1),
-      .sched_idle                 (idle)
+      .sched_idle                 (idle),
+      .sched_lcq_busy             (lcq_busy)
   );
 
 endmodule
