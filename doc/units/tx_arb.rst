@@ -13,7 +13,8 @@ the bridge completes itself.
 Pipeline
 --------
 
-A TLP takes three cycles from the head of its source to the TX port.
+A TLP whose rows are at its source with its header takes two cycles from the head of its source
+to the TX port.
 
 1. Every source feeds a two-entry head queue (``edy_tx_head``). On the way in we work out what the
    scheduler needs: the header as it will be sent, the payload length, the first payload dword's
@@ -33,9 +34,11 @@ A TLP takes three cycles from the head of its source to the TX port.
    beat control and holds the beat registers. ``edy_tx_sched`` keeps the state that lives across
    beats (the open TLP, the expected sequence numbers, the drains and the turns).
 4. The packer (``edy_tx_pack``) rotates the rows into place, picks each lane's header and lays
-   it over the first dwords, and writes the beat into a four-beat queue toward the controller. The scheduler only
-   issues a beat when that queue has room for it and for the beat ahead of it, so ``ready`` from
-   the controller goes no further than the queue.
+   it over the first dwords, and writes the beat into a four-beat queue toward the controller. A
+   beat that finds the queue empty is offered to the controller in the same cycle and is queued
+   only if the controller does not take it. The scheduler only issues a beat when the queue has
+   room for it and for the beat ahead of it, so ``ready`` from the controller goes no further than
+   the queue.
 
 Completion rows
 ---------------
@@ -65,14 +68,15 @@ of each source carries the rows of its completions in header order.
      - the front rows, ``[0]`` first
    * - ``tx_lcq_row_pop[1:0]``
      - 2
-     - ready for rows, ``[1]`` only with ``[0]``; a row shown under it is taken this cycle
+     - ready for rows from a register, ``[1]`` only with ``[0]``, and a row shown under it is
+       taken in that cycle
    * - ``tx_lcq_idle``
      - 1
      - the egress holds no local completion header or row (Local completer)
 
 The rewriter's ports (``rw_tx_cpl_valid``, ``rw_tx_cpl``, ``tx_rw_cpl_ready``, ``rw_tx_row_valid``,
-``rw_tx_row``, ``tx_rw_row_pop``) have the same shape, except that ``tx_rw_row_pop`` names the rows
-taken this cycle unless ``RW_ROWS_READY`` is set (Row fetch). A completion with data has
+``rw_tx_row``, ``tx_rw_row_pop``) have the same shape, and so does the crossing posted source's
+``tx_oq_row_pop``. A completion with data has
 ``((lower_addr mod 64) + 4 x length + 63) / 64`` rows and one without data has none. Its rows may
 arrive after its header was taken, and the egress then waits for them. A local completion is never
 longer than the requester side's max payload size, because the local completion queue splits
@@ -81,26 +85,17 @@ longer ones.
 Row fetch
 ---------
 
-Each row source has a buffer of four rows (``FETCH_DEPTH``) between it and the scheduler, and the
-row pops toward the sources (``tx_oq_row_pop``, ``tx_rw_row_pop``, ``tx_lcq_row_pop``) leave its
-registers. A source can take the pop in one of two ways. For the ordering queue and the rewriter
-a parameter of ``edy_tx_arb`` says which (``OQ_ROWS_READY``, ``RW_ROWS_READY``).
+Each row source has a buffer of four rows (``FETCH_DEPTH``, ``edy_tx_fetch``) between it and the
+scheduler. The row pop toward the source (``tx_oq_row_pop``, ``tx_rw_row_pop``,
+``tx_lcq_row_pop``) is a ready from a register of the buffer: ``[0]`` is high while there will be
+room for one more row after this cycle, ``[1]`` while there will be room for two. The source gives
+up the rows it shows under the ready, and we copy them in the same cycle. So a source can hand
+over two rows in every cycle, and the scheduler reads rows that are a cycle old.
 
-Exact pop (0)
-  We copy the rows that show, as far as there is room, in the cycle they show, and pop exactly
-  those in the next cycle. In that cycle they are still at the source's front, so only a row
-  behind them can be copied. A source therefore gives one row per cycle on average. This is how
-  the ordering queue and the rewriter take the pop today.
-
-Ready pop (1)
-  The pop is a ready, high for each row we have room for after this cycle, and the source gives
-  up the rows that show where it is high. We copy them in the same cycle, up to two a cycle.
-  The local completion queue takes its pop this way.
-
-A stream of 512-byte writes at offset 4 needs more than one row per cycle, because each write has
-nine rows and takes 8.5 beats. With exact pops 100 of them take 903 cycles, and with ready pops
-853, as many as with a pop from the decision. Aligned 512-byte writes have eight rows and run at
-full rate either way, as do completions of one row.
+For example, a 512-byte write at offset 4 has nine rows and takes 8.5 beats, so a stream of them
+needs more than one row per cycle. The buffer fills two rows at a time while the write before
+still reads one row per beat, and 100 such writes take 853 cycles. Aligned writes and one-row
+completions run at their full rate too.
 
 Along with each row the buffer keeps its last flag and, for a last row of the crossing posted
 source, the bad flag of its TLP. That comes from ``oq_tx_row_tlp_bad``, or from
@@ -272,10 +267,8 @@ The heads of the request and completion sources and of the atomic engine are pop
 (the rows of either completion source too, through their fetch buffers), one per source per
 cycle, and the abort queue drops two per cycle. The crossing posted source is not popped, because
 the far ordering queue flushes it, and its entries already in our head queue and fetch buffer are
-dropped. Its ready is a register, so it can still be high in the first down cycle, when the queue
-shows nothing. The error unit raises ``err_tx_down`` in the cycle after ``link_up`` falls, so the
-posted fetch buffer copies no row in the cycle of the fall, and no exact pop names a row that the
-flushing queue no longer shows. ``tx_posted_sent`` follows ``oq_tx_seq_count``
+dropped. Its readies are registers, so they can still be high in the first down cycle, when the
+flushing queue shows nothing and ignores them. ``tx_posted_sent`` follows ``oq_tx_seq_count``
 of the far queue, and the next two expected sequence numbers follow ``oq_tx_seq_next`` and
 ``oq_tx_seq_after``, so they agree again when the side comes back. ``tx_err_idle`` is high when no
 TLP is open in the scheduler or at the port and the beat queue is empty.
@@ -362,7 +355,16 @@ The unit testbench in ``dv/unit/tx_arb`` runs on Verilator with the bound checke
 builds the expected TLPs of every source from the stimulus (headers, payload, max payload pieces)
 and parses the TX stream back into TLPs. Posted TLPs must match in sequence order, requests in
 tracker order and completions in order per source. Every request or completion is checked against
-the writes that had left before it, and every TLP against the credits.
+the writes that had left before it, and every TLP against the credits. The source models give up
+the rows they show under the row pop, and the crossing posted model shows nothing while the side
+is down, as the far ordering queue does while it flushes. The down state follows the fall of
+``link_up`` by a cycle, as it does at the top level.
+
+The bound checker asserts the new handshakes: a head queue's ready only with room, a row pop of
+two only with room for two, two rows given in a cycle all in the buffer in the next one, no posted
+row pop from the second down cycle on, and ``tx_lcq_idle`` only with no local completion header,
+row or open TLP in the egress. The local completer's checker asserts that the egress is shown only
+rows it is owed and that the flush is reported only after ``tx_lcq_idle``.
 
 .. list-table::
    :header-rows: 1
@@ -395,7 +397,7 @@ the writes that had left before it, and every TLP against the credits.
    * - ``test_atomic_requests``
      - AtomicOp operands of 1 to 8 DW
    * - ``test_header_latency``
-     - a lone write reaches the TX port 3 cycles after it shows at the queue head
+     - a lone write reaches the TX port at most 3 cycles after it shows at the queue head
    * - ``test_link_down``
      - down in mid-TLP, discards, then fresh traffic
    * - ``test_link_down_completion``
@@ -429,52 +431,43 @@ the writes that had left before it, and every TLP against the credits.
      - two TLPs of one class per beat with only a few credits left
    * - ``test_posted_turn_beside_abort``
      - a 512-byte write starts before a 512-byte completion when a read goes beside an abort
+   * - ``test_row_pops_back_to_back``
+     - 40 aligned and 40 unaligned 512-byte writes and 120 one-row completions at full rate, with
+       two rows taken in one cycle for the unaligned ones
+   * - ``test_pop_beside_push``
+     - a header and its rows shown at an empty source in the same cycle, for each row source: at
+       the port within 3 cycles, the first row taken in the cycle it shows
+   * - ``test_row_backpressure_both_sides``
+     - rows of all three row sources late by up to four cycles while the controller is ready half
+       the time
+   * - ``test_link_drop_fetch_full``
+     - a drop while the controller stalls and every fetch buffer is full: the posted rows are
+       dropped and never popped while down, the completion rows are drained, ``tx_lcq_idle`` is
+       high, then fresh traffic follows
    * - ``test_register_reads``, ``test_rejects``, ``test_mixed_backpressure``
      - the local completer: data placement, byte counts and lower addresses, stamps
 
 Results
 -------
 
+The figures of the unit testbench come from ``make -C dv/unit/tx_arb tx_arb``, those of
+synthesis from ``make synth SYNTH_TOP=edy_tx_arb`` at the slow corner.
+
 .. list-table::
    :header-rows: 1
 
    * - measure
      - result
-   * - 100 writes of 512 bytes, any offset tried, controller always ready
-     - 850 beats in 853 cycles (8.5 beats per write)
+   * - 100 writes of 512 bytes at each offset tried, controller always ready
+     - 850 beats in 852 cycles (8.5 beats per write)
    * - 100 writes of 64 bytes, finite posted credits returned at once
-     - 150 beats in 153 cycles (1.5 beats per write)
-   * - 60 requests with sent stamps, finite request credits
-     - one request per beat
-   * - posted header, queue head to TX port
-     - 3 cycles
+     - 150 beats in 152 cycles (1.5 beats per write)
+   * - 60 requests, then 60 completions, with sent stamps
+     - one per beat, 62 cycles each
+   * - 120 completions of one row, both completion sources
+     - 122 cycles
+   * - posted header, queue head to TX port, rows shown with the header
+     - 2 cycles
    * - 128 queued aborts, controller always ready
-     - 64 beats with two aborts, the last out 66 cycles after the first was offered
-   * - synthesis of one ``edy_tx_arb`` alone (``make synth SYNTH_TOP=edy_tx_arb``), slow corner
-     - 43,396 cells, 9,557 flops, the layout estimate meets 1.876 ns with 20 ps to spare
-   * - same run, worst slack with ideal clocks before repair
-     - -64.6 ps, 144 endpoints, all on paths from the read pointers of the request and
-       rewriter head queues; no path from a unit input fails
+     - 64 beats with two aborts, the last out 65 cycles after the first was offered
 
-The unit is synthesized on its own with every input arriving at 30% of the period, as for the
-controller ports. Earlier changes took these off the decision: the max payload size and the
-infinite-credit flags are registered, the first piece of a crossing write is worked out from
-address bits alone, ``err_tx_down`` gates the decision at its end, the sequence counters step by a
-single increment of a register, the wide header select is in the packer, and the data credits
-that two TLPs of one class take together are read from a table. Since then the header and control
-registers of the beat stage load in every cycle, because the packer reads them only with a beat,
-so the decision enables none of them, and the next piece's address steps only its page offset.
-
-A run of the same design without the start of a write cut short after its first row (see Bad
-writes and nullify) gave -70.8 ps on 32 endpoints, all from the read pointer of the rewriter's
-head queue, and no path from a unit input failed. In earlier runs every failing path started at
-a row input of a source (``oq_tx_row_valid``, ``oq_tx_row_tlp_bad``, ``lcq_tx_row_valid``,
--131 ps). Runs of nearly the same logic differ by up to about 150 ps on these paths, where one
-decision signal drives a hundred loads and nothing is buffered before repair.
-
-The read pointer of a head queue picks the head entry for the whole width of the data, so it
-drives several hundred loads ahead of the decision. We tried keeping the bits that the
-scheduler decides on, and the head's stamp flag, in a fixed register of each head queue, loaded
-with the entry that the read pointer names after the edge. That took the read pointers off the
-failing paths, but the data credit check from the registered take then set the worst slack at
--76.1 ps (93 endpoints) for 280 more flops, so the change was not kept.

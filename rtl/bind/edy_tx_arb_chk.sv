@@ -59,7 +59,8 @@ module edy_tx_arb_chk
     input logic       [        N_SRC-1:0]      head_full,
     input logic       [$clog2(ABT_DEPTH+1)-1:0] abt_count,
     input logic       [2:0][$clog2(FETCH_DEPTH+1)-1:0] fetch_count,
-    input logic                                tx_lcq_idle
+    input logic                                tx_lcq_idle,
+    input seq_t                                posted_sent_inner
 );
 
   localparam int unsigned ABT_COUNT_W = $clog2(ABT_DEPTH + 1);
@@ -173,6 +174,8 @@ module edy_tx_arb_chk
   a_down_no_posted_rows :
   assert property (@(posedge clk) disable iff (!armed)
     err_tx_down && $past(err_tx_down) |-> oq_tx_row_pop == '0);
+  a_sent_copy :
+  assert property (@(posedge clk) disable iff (!armed) tx_posted_sent == posted_sent_inner);
   a_head_ready_room :
   assert property (@(posedge clk) disable iff (!armed) (head_ready & head_full) == '0);
   a_abort_ready_room :
@@ -518,6 +521,7 @@ bind edy_tx_arb edy_tx_arb_chk u_edy_tx_arb_chk (
     .head_full        (head_full),
     .abt_count        (u_abt_queue.count),
     .fetch_count      ({u_lcq_fetch.count, u_rw_fetch.count, u_oq_fetch.count}),
-    .tx_lcq_idle      (tx_lcq_idle)
+    .tx_lcq_idle      (tx_lcq_idle),
+    .posted_sent_inner(posted_sent)
 );
 // verilator lint_on SYNCASYNCNET

@@ -91,6 +91,7 @@ module edy_tx_arb
   row_t          [N_SRC-1:0]      head_row;
   logic          [N_SRC-1:0]      head_empty;
   logic          [N_SRC-1:0]      stamp_ok;
+  seq_t                           posted_sent;
 
   tx_post_cand_t                  post_in;
   tx_post_cand_t [      1:0]      post_head;
@@ -172,7 +173,7 @@ module edy_tx_arb
   ) u_oq_head (
       .clk              (clk),
       .rst_n            (rst_n),
-      .sent_head_count  (tx_posted_sent),
+      .sent_head_count  (posted_sent),
       .src_head_push    (head_push[SRC_OQ]),
       .src_head_data    (post_in),
       .src_head_stamp   ('0),
@@ -191,7 +192,7 @@ module edy_tx_arb
   ) u_atm_head (
       .clk              (clk),
       .rst_n            (rst_n),
-      .sent_head_count  (tx_posted_sent),
+      .sent_head_count  (posted_sent),
       .src_head_push    (head_push[SRC_ATM]),
       .src_head_data    (atm_in),
       .src_head_stamp   ('0),
@@ -210,7 +211,7 @@ module edy_tx_arb
   ) u_trk_head (
       .clk              (clk),
       .rst_n            (rst_n),
-      .sent_head_count  (tx_posted_sent),
+      .sent_head_count  (posted_sent),
       .src_head_push    (head_push[SRC_TRK]),
       .src_head_data    (trk_in),
       .src_head_stamp   (trk_in.cand.seq),
@@ -229,7 +230,7 @@ module edy_tx_arb
   ) u_rw_head (
       .clk              (clk),
       .rst_n            (rst_n),
-      .sent_head_count  (tx_posted_sent),
+      .sent_head_count  (posted_sent),
       .src_head_push    (head_push[SRC_RW]),
       .src_head_data    (rw_in),
       .src_head_stamp   (rw_in.seq),
@@ -248,7 +249,7 @@ module edy_tx_arb
   ) u_lcq_head (
       .clk              (clk),
       .rst_n            (rst_n),
-      .sent_head_count  (tx_posted_sent),
+      .sent_head_count  (posted_sent),
       .src_head_push    (head_push[SRC_LCQ]),
       .src_head_data    (lcq_in),
       .src_head_stamp   (lcq_in.seq),
@@ -562,24 +563,43 @@ module edy_tx_arb
   seq_t sent_two;
   seq_t sent_high;
 
-  assign sent_one  = seq_inc(tx_posted_sent);
-  assign sent_high = seq_inc({1'b0, tx_posted_sent[SEQ_W-1:1]});
-  assign sent_two  = {sent_high[SEQ_W-2:0], tx_posted_sent[0]};
+  assign sent_one  = seq_inc(posted_sent);
+  assign sent_high = seq_inc({1'b0, posted_sent[SEQ_W-1:1]});
+  assign sent_two  = {sent_high[SEQ_W-2:0], posted_sent[0]};
 
   logic unused_sent_high;
   assign unused_sent_high = sent_high[SEQ_W-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_posted_sent <= '0;
+      posted_sent <= '0;
     end else if (err_tx_down) begin
-      tx_posted_sent <= oq_tx_seq_count;
+      posted_sent <= oq_tx_seq_count;
     end else if (posted_sent_now == 2'd2) begin
-      tx_posted_sent <= sent_two;
+      posted_sent <= sent_two;
     end else if (posted_sent_now != 2'd0) begin
-      tx_posted_sent <= sent_one;
+      posted_sent <= sent_one;
     end
   end
+
+  // The count drives every stamp check here, so the port has a register of
+  // its own, kept apart from the one the checks read
+  (* keep *)
+  seq_t posted_sent_port;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      posted_sent_port <= '0;
+    end else if (err_tx_down) begin
+      posted_sent_port <= oq_tx_seq_count;
+    end else if (posted_sent_now == 2'd2) begin
+      posted_sent_port <= sent_two;
+    end else if (posted_sent_now != 2'd0) begin
+      posted_sent_port <= sent_one;
+    end
+  end
+
+  assign tx_posted_sent = posted_sent_port;
 
   assign tx_err_idle = sched_idle && pack_empty;
 

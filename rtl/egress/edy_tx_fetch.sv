@@ -49,31 +49,54 @@ module edy_tx_fetch
   logic [  PTR_W-1:0] write_ptr;
   logic [COUNT_W-1:0] count;
   logic [COUNT_W-1:0] count_next;
-  logic [COUNT_W-1:0] space_next;
   logic [        1:0] taken;
-  logic [        1:0] take;
 
   // Rows that leave the source in this cycle. Rows are shown packed and the
   // ready is packed, so the taken rows are too.
   assign taken = src_fetch_valid & fetch_src_pop & {2{!fetch_clear}};
-  assign take = 2'(taken[0]) + 2'(taken[1]);
   assign fetch_take = taken[0];
 
-  // The scheduler's pop comes late, so the count and pointer after each pop
-  // count are formed ahead and the pop only picks one
-  logic [2:0][COUNT_W-1:0] count_after;
+  // The source's rows and the scheduler's pop both come late, so the count
+  // and pointers after every number of rows in and out are formed from the
+  // registers and the two only pick one
+  logic [2:0][2:0][COUNT_W-1:0] count_after;
   logic [2:0][  PTR_W-1:0] read_after;
+  logic [2:0][  PTR_W-1:0] write_after;
+  logic [2:0][COUNT_W-1:0] count_in;
 
   always_comb begin
     for (int k = 0; k < 3; k++) begin
-      count_after[k] = count + COUNT_W'(take) - COUNT_W'(k);
+      for (int t = 0; t < 3; t++) begin
+        count_after[k][t] = count + COUNT_W'(t) - COUNT_W'(k);
+      end
       read_after[k]  = read_ptr + PTR_W'(k);
+      write_after[k] = write_ptr + PTR_W'(k);
+    end
+    for (int k = 0; k < 3; k++) begin
+      count_in[k] = taken[1] ? count_after[k][2] : taken[0] ? count_after[k][1] : count_after[k][0];
     end
   end
 
-  assign count_next = sched_fetch_pop[1] ? count_after[2] :
-                      sched_fetch_pop[0] ? count_after[1] : count_after[0];
-  assign space_next = COUNT_W'(DEPTH) - count_next;
+  assign count_next = sched_fetch_pop[1] ? count_in[2] :
+                      sched_fetch_pop[0] ? count_in[1] : count_in[0];
+
+  // Ready for the next cycle, room for one and for two, picked the same way
+  logic [2:0][2:0][1:0] room_after;
+  logic [2:0][1:0]      room_in;
+  logic [1:0]           room_next;
+
+  always_comb begin
+    for (int k = 0; k < 3; k++) begin
+      for (int t = 0; t < 3; t++) begin
+        room_after[k][t] = {count_after[k][t] <= COUNT_W'(DEPTH - 2),
+                            count_after[k][t] <= COUNT_W'(DEPTH - 1)};
+      end
+      room_in[k] = taken[1] ? room_after[k][2] : taken[0] ? room_after[k][1] : room_after[k][0];
+    end
+  end
+
+  assign room_next = sched_fetch_pop[1] ? room_in[2] :
+                     sched_fetch_pop[0] ? room_in[1] : room_in[0];
 
   // Bad flag of each front row that ends its TLP
   logic [1:0] bad_in;
@@ -110,9 +133,9 @@ module edy_tx_fetch
       fetch_src_pop <= '0;
     end else begin
       read_ptr <= sched_fetch_pop[1] ? read_after[2] : sched_fetch_pop[0] ? read_after[1] : read_after[0];
-      write_ptr <= write_ptr + PTR_W'(take);
+      write_ptr <= taken[1] ? write_after[2] : taken[0] ? write_after[1] : write_after[0];
       count <= count_next;
-      fetch_src_pop <= {space_next >= COUNT_W'(2), space_next != '0};
+      fetch_src_pop <= room_next;
     end
   end
 

@@ -1,9 +1,11 @@
 // Beat packer of the egress. Each lane rotates its two-row window into
 // place, headers go over the first dwords of a starting TLP, and finished
-// beats wait in a short queue for the controller. The scheduler only
-// issues a beat when the queue has room for it and the beat before it.
-// While the side is down the queue is emptied unsent, and a TLP open at the
-// port is ended by a nullified beat of our own.
+// beats wait in a short queue for the controller. A beat that finds the
+// queue empty goes to the port in the cycle it is packed and is queued only
+// if the controller does not take it. The scheduler only issues a beat when
+// the queue has room for it and the beat before it. While the side is down
+// the queue is emptied unsent, and a TLP open at the port is ended by a
+// nullified beat of our own.
 module edy_tx_pack
   import edy_pkg::*;
   import edy_tx_pkg::*;
@@ -111,14 +113,25 @@ module edy_tx_pack
     end
   end
 
-  // Beats toward the controller
+  // Beats toward the controller. The queue's own head goes first, so a beat
+  // passes it only when it is empty. The controller's ready then decides
+  // whether the beat is queued, which is a few gates in front of the queue.
+  logic pass;
+  logic pass_taken;
+  logic out_push;
+  logic down_q;
+
+  assign pass = out_empty && !down_q && sched_pack_valid_s2;
+  assign pass_taken = pass && (!beat.has_data || ctl_pack_ready);
+  assign out_push = sched_pack_valid_s2 && !pass_taken;
+
   edy_fifo #(
       .WIDTH($bits(tx_beat_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (sched_pack_valid_s2),
+      .fifo_push (out_push),
       .fifo_wdata(beat),
       .fifo_pop  (out_pop),
       .fifo_full (out_full),
@@ -134,7 +147,6 @@ module edy_tx_pack
   // and from the next cycle on the port only closes. The closing beat is all
   // constants, so it stays stable when the link is back and ready is low.
   logic link_up_q;
-  logic down_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,6 +188,13 @@ module edy_tx_pack
       pack_ctl_eop     = {1'b0, port_open};
       pack_ctl_eop_dw  = '0;
       pack_ctl_nullify = {1'b0, port_open};
+    end else if (pass) begin
+      pack_ctl_valid   = beat.has_data;
+      pack_ctl_data    = beat.data;
+      pack_ctl_sop     = beat.sop & {N_SEG{pack_ctl_valid}};
+      pack_ctl_eop     = beat.eop & {N_SEG{pack_ctl_valid}};
+      pack_ctl_eop_dw  = beat.eop_dw;
+      pack_ctl_nullify = beat.nullify & {N_SEG{pack_ctl_valid}};
     end else begin
       pack_ctl_valid   = !out_empty && head.has_data;
       pack_ctl_data    = head.data;
@@ -186,7 +205,11 @@ module edy_tx_pack
     end
   end
 
-  assign pack_posted_sent = out_pop ? head.posted_ends : 2'd0;
+  always_comb begin
+    if (pass_taken) pack_posted_sent = beat.posted_ends;
+    else if (out_pop) pack_posted_sent = head.posted_ends;
+    else pack_posted_sent = 2'd0;
+  end
 
   assign pack_sched_room = (out_count + COUNT_W'(sched_pack_valid_s2)) < COUNT_W'(OUT_DEPTH);
   assign pack_empty = out_empty && !sched_pack_valid_s2 && !port_open;

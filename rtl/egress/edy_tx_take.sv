@@ -114,41 +114,43 @@ module edy_tx_take
 
   // Credits are taken when a TLP starts. A nullified TLP keeps them, and the
   // controller returns them.
-  // Two TLPs of one class take the sum of their data credits. The first ends
-  // in segment 0 and takes at most two, so every head's credits plus zero to
-  // three are worked out ahead of the decision, which only picks one. The
-  // table has eight rows so that every source code is defined.
-  logic [7:0][3:0][CRED_W-1:0] cred_plus;
+  // Two TLPs of one class in a beat come from the two sources of that class,
+  // so the sum of their data credits is formed from the heads ahead of the
+  // decision, which only says which sources start.
+  logic [N_SRC-1:0] starts;
+  logic [CRED_W-1:0] posted_pair;
+  logic [CRED_W-1:0] cpl_pair;
 
   always_comb begin
-    cred_plus = '0;
     for (int s = 0; s < N_SRC; s++) begin
-      for (int k = 0; k < 4; k++) begin
-        cred_plus[s][k] = head_take_cand[s].data_cred + CRED_W'(k);
-      end
+      starts[s] = (first.go && first.src == tx_src_e'(s)) || (second.go && second.src == tx_src_e'(s));
     end
   end
 
+  assign posted_pair = head_take_cand[SRC_OQ].data_cred + head_take_cand[SRC_ATM].data_cred;
+  assign cpl_pair = head_take_cand[SRC_RW].data_cred + head_take_cand[SRC_LCQ].data_cred;
+
   always_comb begin
-    for (int c = 0; c < N_CLASS; c++) begin
-      logic first_here;
-      logic second_here;
-      first_here = first.go && (first.cls == tx_class_e'(c));
-      second_here = second.go && (second.cls == tx_class_e'(c));
-      take_credit_hdr[c] = 2'(first_here) + 2'(second_here);
-      if (first_here && second_here) begin
-        take_credit_data[c] = cred_plus[second.src][first.data_cred[1:0]];
-      end else if (second_here) begin
-        take_credit_data[c] = second.data_cred;
-      end else if (first_here) begin
-        take_credit_data[c] = first.data_cred;
-      end else begin
-        take_credit_data[c] = '0;
-      end
-    end
+    take_credit_hdr[CLASS_P] = 2'(starts[SRC_OQ]) + 2'(starts[SRC_ATM]);
+    take_credit_hdr[CLASS_NP] = 2'(starts[SRC_TRK]);
+    take_credit_hdr[CLASS_CPL] = 2'(starts[SRC_RW]) + 2'(starts[SRC_LCQ]);
     if (abt_lane != '0) begin
       take_credit_hdr[CLASS_CPL] = 2'(abt_lane[0]) + 2'(abt_lane[1]);
     end
+
+    case ({starts[SRC_ATM], starts[SRC_OQ]})
+      2'b11:   take_credit_data[CLASS_P] = posted_pair;
+      2'b10:   take_credit_data[CLASS_P] = head_take_cand[SRC_ATM].data_cred;
+      2'b01:   take_credit_data[CLASS_P] = head_take_cand[SRC_OQ].data_cred;
+      default: take_credit_data[CLASS_P] = '0;
+    endcase
+    take_credit_data[CLASS_NP] = starts[SRC_TRK] ? head_take_cand[SRC_TRK].data_cred : '0;
+    case ({starts[SRC_LCQ], starts[SRC_RW]})
+      2'b11:   take_credit_data[CLASS_CPL] = cpl_pair;
+      2'b10:   take_credit_data[CLASS_CPL] = head_take_cand[SRC_LCQ].data_cred;
+      2'b01:   take_credit_data[CLASS_CPL] = head_take_cand[SRC_RW].data_cred;
+      default: take_credit_data[CLASS_CPL] = '0;
+    endcase
   end
 
   logic unused_take;

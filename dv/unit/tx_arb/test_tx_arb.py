@@ -649,7 +649,9 @@ async def test_hand_over_same_beat(dut):
     for mps_code in (2, 0):
         env.mps_code = mps_code
         await env.step(4)
-        writes, expected, counts = hand_over_writes(rng, mps_code, 80)
+        # The layout has a generator of its own, so it does not depend on how
+        # many cycles the bench ran before it
+        writes, expected, counts = hand_over_writes(random.Random(440 + mps_code), mps_code, 80)
         dut._log.info(f"max payload code {mps_code}: {len(expected)} TLPs, {counts}")
         assert counts["hand_over"] >= 40, f"only {counts['hand_over']} hand-overs in the stimulus"
         assert counts["two_beat"] >= 5, f"too few two-beat writes: {counts}"
@@ -966,4 +968,27 @@ async def test_link_drop_fetch_full(dut):
         env.add_completion(0x4, payload(rng, 3), tag=index)
         env.add_completion(0x8, payload(rng, 2), source="lcq", tag=index)
         await env.step(rng.randint(0, 3))
+    await drain(env)
+
+
+@cocotb.test()
+async def test_split_on_one_header_credit(dut):
+    """A 512-byte write cut in four at a max payload of 128 bytes, one posted header credit returned
+    late, then a short unaligned write and two reads behind it"""
+    env = await start(dut, seed=45, mps_code=0)
+    rng = env.rng
+    env.inf.update(ph=False, pd=False)
+    for row_delay in (0, 1, 3):
+        env.limits.update(ph=(env.consumed["P"][0] + 1) % 256, pd=(env.consumed["P"][1] + 8) % 4096)
+        env.add_posted(0x8000_0400, payload(rng, 128), row_delay=row_delay, tag=1)
+        env.add_request(0x8000_0400, tag=50, length=128)
+        env.add_posted(0x8000_1004, payload(rng, 2), first_be=0xC, last_be=0xF, tag=2)
+        env.add_request(0x8000_1000, tag=51, length=4)
+        start_cycle = env.cycle
+        while env.pending():
+            await env.step(150)
+            env.grant("ph", 1, 1)
+            env.grant("pd", 8, 8)
+            assert env.cycle < start_cycle + 20000, f"split write stalled, rows {row_delay} cycles apart"
+        env.check_clean()
     await drain(env)
