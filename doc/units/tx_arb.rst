@@ -276,8 +276,9 @@ TLP is open in the scheduler or at the port and the beat queue is empty.
 Unit boundary
 -------------
 
-Every output toward another unit leaves a register, and every input from another unit passes at
-most a short piece of logic before a register, so the egress takes about half of each crossing.
+Every ready and row pop toward a source leaves a register, and every input from another unit
+reaches a register without passing the scheduler's decision. Only ``err_tx_down`` meets the
+decision, at its end. The table lists the ports toward the other units.
 
 .. list-table::
    :header-rows: 1
@@ -444,6 +445,10 @@ rows it is owed and that the flush is reported only after ``tx_lcq_idle``.
      - a drop while the controller stalls and every fetch buffer is full: the posted rows are
        dropped and never popped while down, the completion rows are drained, ``tx_lcq_idle`` is
        high, then fresh traffic follows
+   * - ``test_split_on_one_header_credit``
+     - a 512-byte write cut in four at a max payload of 128 bytes on one posted header credit
+       returned late, with its rows together and one and three cycles apart, and a short write and
+       two reads behind it
    * - ``test_register_reads``, ``test_rejects``, ``test_mixed_backpressure``
      - the local completer: data placement, byte counts and lower addresses, stamps
 
@@ -471,3 +476,40 @@ synthesis from ``make synth SYNTH_TOP=edy_tx_arb`` at the slow corner.
    * - 128 queued aborts, controller always ready
      - 64 beats with two aborts, the last out 65 cycles after the first was offered
 
+Synthesis
+~~~~~~~~~
+
+The unit is synthesized alone with the port budgets of ``syn/constraints.sdc``, where every
+ready and row pop toward a source and ``tx_lcq_idle`` leave a register, the row interfaces are
+split between the source and the egress, and the controller ports keep 30% of the period. The
+table compares the design with the one before the fetch buffers, both synthesized with the same
+constraints. Slacks are with ideal clocks and before repair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - before
+     - now
+   * - cells, of them registers
+     - 43,645, 9,546
+     - 72,975, 15,765
+   * - ports that miss their budget
+     - 12, worst -1,465 ps (``rw_tx_row_valid`` through the decision to ``tx_rw_row_pop``)
+     - none
+   * - worst slack inside the unit
+     - -602 ps (head read pointer to the open TLP state), credit take -558 ps
+     - -351 ps (head read pointer to the credit take)
+   * - layout estimate at 1.876 ns
+     - missed by 1,211 ps
+     - met with 5 ps to spare
+
+The fetch buffers take 6,144 of the new registers (three sources, four rows of 512 bits). The
+worst paths inside the unit all run from the read pointers of the head queues through the
+decision, where one decision signal drives a hundred or more loads and nothing is buffered
+before repair. Three runs of nearly the same design gave -373, -392 and -351 ps inside the unit,
+and between -39 and -351 ps on the credit take, so these paths move by up to 300 ps from run to
+run. The credit take no longer adds the data credits of two heads after the decision. The sum of
+the two sources of each class is formed from the heads, and the decision only picks it. The TX
+data port meets its budget with 117 ps to spare although a beat can now reach it from the beat
+stage through the rotators.

@@ -60,7 +60,8 @@ module edy_tx_arb_chk
     input logic       [$clog2(ABT_DEPTH+1)-1:0] abt_count,
     input logic       [2:0][$clog2(FETCH_DEPTH+1)-1:0] fetch_count,
     input logic                                tx_lcq_idle,
-    input seq_t                                posted_sent_inner
+    input seq_t                                posted_sent_inner,
+    input logic                                oq_front_valid
 );
 
   localparam int unsigned ABT_COUNT_W = $clog2(ABT_DEPTH + 1);
@@ -369,7 +370,7 @@ module edy_tx_arb_chk
   logic [WAIT_W-1:0] posted_wait;
 
   assign posted_ready = !err_tx_down && head_valid[SRC_OQ] && posted_order_ok && posted_credit_ok
-                      && oq_tx_row_valid[0];
+                      && oq_front_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -522,6 +523,7 @@ bind edy_tx_arb edy_tx_arb_chk u_edy_tx_arb_chk (
     .abt_count        (u_abt_queue.count),
     .fetch_count      ({u_lcq_fetch.count, u_rw_fetch.count, u_oq_fetch.count}),
     .tx_lcq_idle      (tx_lcq_idle),
-    .posted_sent_inner(posted_sent)
+    .posted_sent_inner(posted_sent),
+    .oq_front_valid   (oq_row_valid[0])
 );
 // verilator lint_on SYNCASYNCNET
