@@ -1,9 +1,10 @@
 // Egress arbiter and packer of one side. Five sources (crossing and atomic
 // posted writes, forwarded requests, rewritten and local completions) each
 // feed a two-entry head queue, where we work out once what the scheduler
-// needs to know about a TLP. The scheduler fills beats two TLPs at a time
-// and the packer rotates address-aligned rows into them, three cycles from
-// a source head to the controller. Aborts of the rewriter have a header-only
+// needs to know about a TLP, and the three row sources feed a fetch buffer
+// each. The scheduler fills beats two TLPs at a time from these registers
+// and the packer rotates address-aligned rows into them, two cycles from a
+// source head to the controller. Aborts of the rewriter have a header-only
 // queue of their own and go ahead of everything, two per beat.
 module edy_tx_arb
   import edy_pkg::*;
