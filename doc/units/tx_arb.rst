@@ -13,20 +13,32 @@ the bridge completes itself.
 Pipeline
 --------
 
-A TLP takes three cycles from the head of its source to the TX port.
+A TLP whose rows are at its source with its header takes two cycles from the head of its source
+to the TX port.
 
 1. Every source feeds a two-entry head queue (``edy_tx_head``). On the way in we work out what the
    scheduler needs: the header as it will be sent, the payload length, the first payload dword's
    place in its row, the row count and the data credits. Each entry also keeps a flag that says
-   its stamp has been sent (see below). The queue's ready is its own ``not full``, so no source
-   waits on the scheduler's decision.
-2. The scheduler (``edy_tx_sched``) decides what the next beat carries, pops the heads and rows
+   its stamp has been sent (see below). The queue's ready is a register, loaded with the queue's
+   ``not full`` as it will be after this cycle's push and pop, so no source waits on the
+   scheduler's decision.
+2. In the same cycle the rows of the three row sources (crossing posted writes, rewritten and
+   local completions) are copied into a fetch buffer per source (``edy_tx_fetch``, see Row
+   fetch). The scheduler reads the buffers, never the sources.
+3. The scheduler (``edy_tx_sched``) decides what the next beat carries, pops the heads and rows
    it uses and registers them. It also registers the encoded header of every head and of both
-   abort lanes, and the beat only names the source of each lane's header.
-3. The packer (``edy_tx_pack``) rotates the rows into place, picks each lane's header and lays
-   it over the first dwords, and writes the beat into a four-beat queue toward the controller. The scheduler only
-   issues a beat when that queue has room for it and for the beat ahead of it, so ``ready`` from
-   the controller goes no further than the queue.
+   abort lanes, and the beat only names the source of each lane's header. Its steps are modules
+   of their own. ``edy_tx_facts`` works out where each head would sit in either segment and
+   whether its order, stamp and credits allow it, ``edy_tx_pick`` chooses the TLPs of both
+   segments, ``edy_tx_take`` forms the pops and the credit take, and ``edy_tx_beat`` builds the
+   beat control and holds the beat registers. ``edy_tx_sched`` keeps the state that lives across
+   beats (the open TLP, the expected sequence numbers, the drains and the turns).
+4. The packer (``edy_tx_pack``) rotates the rows into place, picks each lane's header and lays
+   it over the first dwords, and writes the beat into a four-beat queue toward the controller. A
+   beat that finds the queue empty is offered to the controller in the same cycle and is queued
+   only if the controller does not take it. The scheduler only issues a beat when the queue has
+   room for it and for the beat ahead of it, so ``ready`` from the controller goes no further than
+   the queue.
 
 Completion rows
 ---------------
@@ -56,14 +68,46 @@ of each source carries the rows of its completions in header order.
      - the front rows, ``[0]`` first
    * - ``tx_lcq_row_pop[1:0]``
      - 2
-     - rows taken this cycle, ``[1]`` only with ``[0]``
+     - ready for rows from a register, ``[1]`` only with ``[0]``, and a row shown under it is
+       taken in that cycle
+   * - ``tx_lcq_idle``
+     - 1
+     - the egress holds no local completion header or row (Local completer)
 
 The rewriter's ports (``rw_tx_cpl_valid``, ``rw_tx_cpl``, ``tx_rw_cpl_ready``, ``rw_tx_row_valid``,
-``rw_tx_row``, ``tx_rw_row_pop``) have the same shape. A completion with data has
+``rw_tx_row``, ``tx_rw_row_pop``) have the same shape, and so does the crossing posted source's
+``tx_oq_row_pop``. A completion with data has
 ``((lower_addr mod 64) + 4 x length + 63) / 64`` rows and one without data has none. Its rows may
 arrive after its header was taken, and the egress then waits for them. A local completion is never
 longer than the requester side's max payload size, because the local completion queue splits
 longer ones.
+
+Row fetch
+---------
+
+Each row source has a buffer of four rows (``FETCH_DEPTH``, ``edy_tx_fetch``) between it and the
+scheduler. The row pop toward the source (``tx_oq_row_pop``, ``tx_rw_row_pop``,
+``tx_lcq_row_pop``) is a ready from a register of the buffer: ``[0]`` is high while there will be
+room for one more row after this cycle, ``[1]`` while there will be room for two. The source gives
+up the rows it shows under the ready, and we copy them in the same cycle. So a source can hand
+over two rows in every cycle, and the scheduler reads rows that are a cycle old.
+
+For example, a 512-byte write at offset 4 has nine rows and takes 8.5 beats, so a stream of them
+needs more than one row per cycle. The buffer fills two rows at a time while the write before
+still reads one row per beat, and 100 such writes take 853 cycles. Aligned writes and one-row
+completions run at their full rate too.
+
+Along with each row the buffer keeps its last flag and, for a last row of the crossing posted
+source, the bad flag of its TLP. That comes from ``oq_tx_row_tlp_bad``, or from
+``oq_tx_row_next_bad`` for a row behind the last row of the TLP before. A write that must be split
+starts only when its TLP is whole. If its last row is in the buffer it is. Otherwise the ordering
+queue's front is still inside the same TLP, so the registered ``oq_tx_row_tlp_done`` and
+``oq_tx_row_tlp_bad`` apply. Both are cleared for a cycle after a last row leaves the queue,
+because the queue then shows the flags of the next TLP.
+
+The local completion queue shows us only the rows of headers it has given us, that cycle's
+included. We copy every row we see, and the rows of headers that the queue drops toward a down
+side follow in the same queue.
 
 Packing
 -------
@@ -219,13 +263,61 @@ second beat, and ``ready`` is low again when the link is back. The closing beat 
 next cycle and ends the write with ``nullify`` when the controller takes it. The third and
 fourth beats are dropped.
 
-The heads of the request and completion sources
-and of the atomic engine are popped and dropped (the rows of either completion source too), one
-per source per cycle, and the abort queue drops two per cycle. The crossing posted source is not popped, because the far ordering queue flushes it, and
-its entries already in our head queue are dropped. ``tx_posted_sent`` follows ``oq_tx_seq_count``
+The heads of the request and completion sources and of the atomic engine are popped and dropped
+(the rows of either completion source too, through their fetch buffers), one per source per
+cycle, and the abort queue drops two per cycle. The crossing posted source is not popped, because
+the far ordering queue flushes it, and its entries already in our head queue and fetch buffer are
+dropped. Its readies are registers, so they can still be high in the first down cycle, when the
+flushing queue shows nothing and ignores them. ``tx_posted_sent`` follows ``oq_tx_seq_count``
 of the far queue, and the next two expected sequence numbers follow ``oq_tx_seq_next`` and
 ``oq_tx_seq_after``, so they agree again when the side comes back. ``tx_err_idle`` is high when no
 TLP is open in the scheduler or at the port and the beat queue is empty.
+
+Unit boundary
+-------------
+
+Every ready and row pop toward a source leaves a register, and every input from another unit
+reaches a register without passing the scheduler's decision. Only ``err_tx_down`` meets the
+decision, at its end. The table lists the ports toward the other units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - direction
+     - timing
+   * - ``tx_oq_post_ready``, ``tx_atm_post_ready``, ``tx_trk_np_ready``, ``tx_rw_cpl_ready``,
+       ``tx_lcq_cpl_ready``
+     - out
+     - register of the head queue
+   * - ``tx_rw_abort_ready``
+     - out
+     - register of the abort queue, room for two after this cycle
+   * - ``tx_oq_row_pop``, ``tx_rw_row_pop``, ``tx_lcq_row_pop``
+     - out
+     - register of the fetch buffer
+   * - ``tx_posted_sent``, ``tx_lcq_idle``
+     - out
+     - register
+   * - ``tx_err_idle``
+     - out
+     - AND of two registers
+   * - source valids and headers
+     - in
+     - valid and ready into the write enables of the head queue, the header through the candidate
+       fields into its entry
+   * - ``oq_tx_row_valid``, ``rw_tx_row_valid``, ``lcq_tx_row_valid``, rows and last flags
+     - in
+     - the copy count and write enables of the fetch buffer, the row into its entry
+   * - ``oq_tx_row_tlp_done``, ``oq_tx_row_tlp_bad``, ``oq_tx_row_next_bad``
+     - in
+     - into the fetch buffer's registers
+   * - ``rw_tx_abort_valid``, ``rw_tx_abort``
+     - in
+     - into the write enables and entries of the abort queue
+   * - ``err_tx_down``
+     - in
+     - gates the decision at its end, clears the posted fetch buffer
 
 Local completer
 ---------------
@@ -251,6 +343,12 @@ its completion waits in order until the data returns.
 The completer ID is this side's own bus/device/function; requester ID, tag, TC and attributes come
 from the request.
 
+After a link drop the local completer reports its flush (``lcq_err_flush_done``) once the egress
+owes it nothing and holds nothing of its own. The egress says the latter with ``tx_lcq_idle``, a
+register that is high when the local completion head queue and fetch buffer are empty, nothing
+was pushed into either in the cycle before, and no local completion is open or being drained. The
+flush therefore does not depend on how deep the head queue or the fetch buffer is.
+
 Verification
 ------------
 
@@ -258,7 +356,16 @@ The unit testbench in ``dv/unit/tx_arb`` runs on Verilator with the bound checke
 builds the expected TLPs of every source from the stimulus (headers, payload, max payload pieces)
 and parses the TX stream back into TLPs. Posted TLPs must match in sequence order, requests in
 tracker order and completions in order per source. Every request or completion is checked against
-the writes that had left before it, and every TLP against the credits.
+the writes that had left before it, and every TLP against the credits. The source models give up
+the rows they show under the row pop, and the crossing posted model shows nothing while the side
+is down, as the far ordering queue does while it flushes. The down state follows the fall of
+``link_up`` by a cycle, as it does at the top level.
+
+The bound checker asserts the new handshakes: a head queue's ready only with room, a row pop of
+two only with room for two, two rows given in a cycle all in the buffer in the next one, no posted
+row pop from the second down cycle on, and ``tx_lcq_idle`` only with no local completion header,
+row or open TLP in the egress. The local completer's checker asserts that the egress is shown only
+rows it is owed and that the flush is reported only after ``tx_lcq_idle``.
 
 .. list-table::
    :header-rows: 1
@@ -291,7 +398,7 @@ the writes that had left before it, and every TLP against the credits.
    * - ``test_atomic_requests``
      - AtomicOp operands of 1 to 8 DW
    * - ``test_header_latency``
-     - a lone write reaches the TX port 3 cycles after it shows at the queue head
+     - a lone write reaches the TX port at most 3 cycles after it shows at the queue head
    * - ``test_link_down``
      - down in mid-TLP, discards, then fresh traffic
    * - ``test_link_down_completion``
@@ -325,52 +432,84 @@ the writes that had left before it, and every TLP against the credits.
      - two TLPs of one class per beat with only a few credits left
    * - ``test_posted_turn_beside_abort``
      - a 512-byte write starts before a 512-byte completion when a read goes beside an abort
+   * - ``test_row_pops_back_to_back``
+     - 40 aligned and 40 unaligned 512-byte writes and 120 one-row completions at full rate, with
+       two rows taken in one cycle for the unaligned ones
+   * - ``test_pop_beside_push``
+     - a header and its rows shown at an empty source in the same cycle, for each row source: at
+       the port within 3 cycles, the first row taken in the cycle it shows
+   * - ``test_row_backpressure_both_sides``
+     - rows of all three row sources late by up to four cycles while the controller is ready half
+       the time
+   * - ``test_link_drop_fetch_full``
+     - a drop while the controller stalls and every fetch buffer is full: the posted rows are
+       dropped and never popped while down, the completion rows are drained, ``tx_lcq_idle`` is
+       high, then fresh traffic follows
+   * - ``test_split_on_one_header_credit``
+     - a 512-byte write cut in four at a max payload of 128 bytes on one posted header credit
+       returned late, with its rows together and one and three cycles apart, and a short write and
+       two reads behind it
    * - ``test_register_reads``, ``test_rejects``, ``test_mixed_backpressure``
      - the local completer: data placement, byte counts and lower addresses, stamps
 
 Results
 -------
 
+The figures of the unit testbench come from ``make -C dv/unit/tx_arb tx_arb``, those of
+synthesis from ``make synth SYNTH_TOP=edy_tx_arb`` at the slow corner.
+
 .. list-table::
    :header-rows: 1
 
    * - measure
      - result
-   * - 100 writes of 512 bytes, any offset tried, controller always ready
-     - 850 beats in 853 cycles (8.5 beats per write)
+   * - 100 writes of 512 bytes at each offset tried, controller always ready
+     - 850 beats in 852 cycles (8.5 beats per write)
    * - 100 writes of 64 bytes, finite posted credits returned at once
-     - 150 beats in 153 cycles (1.5 beats per write)
-   * - 60 requests with sent stamps, finite request credits
-     - one request per beat
-   * - posted header, queue head to TX port
-     - 3 cycles
+     - 150 beats in 152 cycles (1.5 beats per write)
+   * - 60 requests, then 60 completions, with sent stamps
+     - one per beat, 62 cycles each
+   * - 120 completions of one row, both completion sources
+     - 122 cycles
+   * - posted header, queue head to TX port, rows shown with the header
+     - 2 cycles
    * - 128 queued aborts, controller always ready
-     - 64 beats with two aborts, the last out 66 cycles after the first was offered
-   * - synthesis of one ``edy_tx_arb`` alone (``make synth SYNTH_TOP=edy_tx_arb``), slow corner
-     - 43,396 cells, 9,557 flops, the layout estimate meets 1.876 ns with 20 ps to spare
-   * - same run, worst slack with ideal clocks before repair
-     - -64.6 ps, 144 endpoints, all on paths from the read pointers of the request and
-       rewriter head queues; no path from a unit input fails
+     - 64 beats with two aborts, the last out 65 cycles after the first was offered
 
-The unit is synthesized on its own with every input arriving at 30% of the period, as for the
-controller ports. Earlier changes took these off the decision: the max payload size and the
-infinite-credit flags are registered, the first piece of a crossing write is worked out from
-address bits alone, ``err_tx_down`` gates the decision at its end, the sequence counters step by a
-single increment of a register, the wide header select is in the packer, and the data credits
-that two TLPs of one class take together are read from a table. Since then the header and control
-registers of the beat stage load in every cycle, because the packer reads them only with a beat,
-so the decision enables none of them, and the next piece's address steps only its page offset.
+Synthesis
+~~~~~~~~~
 
-A run of the same design without the start of a write cut short after its first row (see Bad
-writes and nullify) gave -70.8 ps on 32 endpoints, all from the read pointer of the rewriter's
-head queue, and no path from a unit input failed. In earlier runs every failing path started at
-a row input of a source (``oq_tx_row_valid``, ``oq_tx_row_tlp_bad``, ``lcq_tx_row_valid``,
--131 ps). Runs of nearly the same logic differ by up to about 150 ps on these paths, where one
-decision signal drives a hundred loads and nothing is buffered before repair.
+The unit is synthesized alone with the port budgets of ``syn/constraints.sdc``, where every
+ready and row pop toward a source and ``tx_lcq_idle`` leave a register, the row interfaces are
+split between the source and the egress, and the controller ports keep 30% of the period. The
+table compares the design with the one before the fetch buffers, both synthesized with the same
+constraints. Slacks are with ideal clocks and before repair.
 
-The read pointer of a head queue picks the head entry for the whole width of the data, so it
-drives several hundred loads ahead of the decision. We tried keeping the bits that the
-scheduler decides on, and the head's stamp flag, in a fixed register of each head queue, loaded
-with the entry that the read pointer names after the edge. That took the read pointers off the
-failing paths, but the data credit check from the registered take then set the worst slack at
--76.1 ps (93 endpoints) for 280 more flops, so the change was not kept.
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - before
+     - now
+   * - cells, of them registers
+     - 43,645, 9,546
+     - 72,975, 15,765
+   * - ports that miss their budget
+     - 12, worst -1,465 ps (``rw_tx_row_valid`` through the decision to ``tx_rw_row_pop``)
+     - none
+   * - worst slack inside the unit
+     - -602 ps (head read pointer to the open TLP state), credit take -558 ps
+     - -351 ps (head read pointer to the credit take)
+   * - layout estimate at 1.876 ns
+     - missed by 1,211 ps
+     - met with 5 ps to spare
+
+The fetch buffers take 6,144 of the new registers (three sources, four rows of 512 bits). The
+worst paths inside the unit all run from the read pointers of the head queues through the
+decision, where one decision signal drives a hundred or more loads and nothing is buffered
+before repair. Three runs of nearly the same design gave -373, -392 and -351 ps inside the unit,
+and between -39 and -351 ps on the credit take, so these paths move by up to 300 ps from run to
+run. The credit take no longer adds the data credits of two heads after the decision. The sum of
+the two sources of each class is formed from the heads, and the decision only picks it. The TX
+data port meets its budget with 117 ps to spare although a beat can now reach it from the beat
+stage through the rotators.
