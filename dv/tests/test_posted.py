@@ -175,16 +175,22 @@ class Dr1SplitWriteStamp(PostedBase):
         self.send("a", self.window_read_tlp("a", WIN_OFFSET + 0x400, 512, 50), bar=2)
         self.post("a", 0x1004, payload[:8])
         self.send("a", self.window_read_tlp("a", WIN_OFFSET + 0x1000, 16, 51), bar=2)
+
+        def carried():
+            kinds = [(item.words[0] >> 24 & 0xFF) for item in self.scoreboard.tx_items["b"][start:]]
+            writes = [index for index, kind in enumerate(kinds) if kind in (0x40, 0x60)]
+            reads = [index for index, kind in enumerate(kinds) if kind in (0x00, 0x20)]
+            return kinds, writes, reads
+
         # The last piece can wait in the egress for its header credit after every RX credit is
-        # home, so we wait for everything the model predicts before the streams settle
+        # home, so we wait for the TLPs themselves before the streams settle
         for _ in range(50000):
-            if not self.model.pending():
+            kinds, writes, reads = carried()
+            if len(writes) >= 5 and len(reads) >= 2:
                 break
             await self.cycles(1)
         await self.quiet(timeout=50000)
-        kinds = [(item.words[0] >> 24 & 0xFF) for item in self.scoreboard.tx_items["b"][start:]]
-        writes = [index for index, kind in enumerate(kinds) if kind in (0x40, 0x60)]
-        reads = [index for index, kind in enumerate(kinds) if kind in (0x00, 0x20)]
+        kinds, writes, reads = carried()
         assert len(writes) == 5 and len(reads) >= 2, f"TX B carried {kinds}"
         assert reads[0] > writes[3], f"the read left at position {reads[0]}, before the last piece {writes[3]}"
         data, good = catcher.data(50)
