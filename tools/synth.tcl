@@ -38,6 +38,27 @@ report_checks -path_count 5 -format end
 # Every failing endpoint, one line each, for the figures per unit
 report_checks -path_count 400000 -slack_max 0 -format end
 report_design_area
+
+# Ports that miss their budget, by the worst slack of any path through them,
+# each with its worst path
+set worst_by_port [dict create]
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  regsub {\[.*$} [get_full_name $port] {} name
+  set slack [get_property $port slack_max]
+  if {$slack < 0 && (![dict exists $worst_by_port $name] || $slack < [lindex [dict get $worst_by_port $name] 0])} {
+    dict set worst_by_port $name [list $slack $port]
+  }
+}
+puts "Ports with negative slack: [dict size $worst_by_port]"
+dict for {name worst} $worst_by_port {
+  lassign $worst slack port
+  puts "Port $name [get_property $port direction], slack [format %.1f $slack]"
+  if {[get_property $port direction] eq "input"} {
+    report_checks -from $port -format end
+  } else {
+    report_checks -to $port -format end
+  }
+}
 set summary [open $out/summary.txt w]
 puts $summary "worst setup slack (ps): [format %.1f [worst_slack -max]]"
 puts $summary "total negative slack (ps): [format %.1f [total_negative_slack -max]]"
