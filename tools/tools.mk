@@ -105,7 +105,8 @@ endef
 
 # Equivalence of the routed netlist with the RTL
 # The reference is the RTL at the unit's parameters, with the RAM macros as
-# black boxes compared at their pins. The boxes come from the reference's own
+# black boxes compared at their pins. The units of EQUIV_RESET_UNITS are
+# compared from reset, with rst_n held low first. The boxes come from the reference's own
 # list, so the macros' Liberty files stay out of the job. The checker wants its inputs one
 # folder below the folder it runs in.
 define equiv_run
@@ -127,6 +128,7 @@ define equiv_run
 	  echo "golden_x: free"
 	  echo "coarse_cells: true"
 	  echo "clock: ['clk']"
+	  $(if $(filter $(PNR_TOP),$(EQUIV_RESET_UNITS)),echo "reset: {rst_n: 0}")
 	  echo "hints: ['in/stages']"
 	  echo "budget_wall_s: $(or $(EQUIV_BUDGET_$(PNR_TOP)),$(EQUIV_BUDGET))"
 	  echo "threads: $(EQUIV_THREADS)"
