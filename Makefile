@@ -198,25 +198,36 @@ netlist-reset-x: netlist-list
 # Layout of every unit, outside CI
 PNR_DIR := $(BUILD)/pnr
 PNR_CORES ?= $(shell nproc)
-# Equivalence budget in seconds. The request path's proof did not end within
-# 1,200 s, so it gets the checker's own default of two hours.
+# Equivalence budget in seconds
 EQUIV_BUDGET ?= 1200
-EQUIV_BUDGET_edy_np_path ?= 7200
+EQUIV_BUDGET_edy_np_track ?= 3600
+EQUIV_BUDGET_edy_cpl_rewrite ?= 3600
 EQUIV_THREADS ?= 4
-PNR_UNITS ?= edy_regfile edy_err edy_doorbell edy_rx_parse edy_lcq edy_tx_arb edy_sync_mem \
-  edy_xlate edy_ord_queue edy_np_path
-# The request path is laid out at the small end of its tag and lock ranges
-PNR_PARAMS_edy_np_path := N_TAG=32 N_LOCK=8
-# Core utilization in percent. The register file, the parser and the egress
-# need their die for their ports, and macros need room for their halos. The
-# request path needs room for its routes.
+# The request path is laid out as its sub-units, each at the default build
+PNR_UNITS ?= edy_regfile edy_err edy_doorbell edy_rx_parse edy_local_post_split edy_lcq edy_tx_arb \
+  edy_sync_mem edy_xlate edy_ord_queue edy_lock edy_atomic edy_cpl_rewrite edy_np_track
+PNR_PARAMS_edy_lock := N_LOCK=32
+PNR_PARAMS_edy_atomic := N_LOCK=32
+PNR_PARAMS_edy_cpl_rewrite := N_TAG=256
+PNR_PARAMS_edy_np_track := N_TAG=256 N_LOCK=32
+# The proof of the whole request path ended undecided twice with 4,262
+# registers of the routed netlist unpaired, and the checker asked for the
+# reset, so the proofs of its sub-units start from reset
+EQUIV_RESET_UNITS ?= edy_lock edy_atomic edy_cpl_rewrite edy_np_track
+# Core utilization in percent. The register file, the split, the parser and
+# the egress need their die for their ports, and macros need room for their
+# halos. The tracker needs room for its routes.
 PNR_UTILIZATION_DEFAULT := 55
 PNR_UTILIZATION_edy_regfile := 3
+PNR_UTILIZATION_edy_local_post_split := 1.5
 PNR_UTILIZATION_edy_rx_parse := 35
 PNR_UTILIZATION_edy_tx_arb := 25
 PNR_UTILIZATION_edy_sync_mem := 35
 PNR_UTILIZATION_edy_ord_queue := 40
-PNR_UTILIZATION_edy_np_path := 40
+PNR_UTILIZATION_edy_lock := 50
+PNR_UTILIZATION_edy_atomic := 50
+PNR_UTILIZATION_edy_cpl_rewrite := 40
+PNR_UTILIZATION_edy_np_track := 40
 
 pnr: filelists
 	status=0
