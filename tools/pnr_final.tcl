@@ -3,3 +3,11 @@ set opens [check_wiring]
 set opens_file [open $::env(REPORTS_DIR)/opens.txt w]
 puts $opens_file $opens
 close $opens_file
+
+# Worst setup and hold slack at each corner
+set slack_file [open $::env(REPORTS_DIR)/corner_slacks.txt w]
+foreach corner {WC BC} {
+  puts $slack_file "setup $corner [worst_slack -max -corner $corner]"
+  puts $slack_file "hold $corner [worst_slack -min -corner $corner]"
+}
+close $slack_file
