@@ -20,6 +20,7 @@ def main():
     if len(sys.argv) != 4:
         sys.exit("usage: pnr_check.py UNIT LOG_DIR OPENS_FILE")
     unit, log_dir, opens_file = sys.argv[1], Path(sys.argv[2]), Path(sys.argv[3])
+    slack_file = opens_file.with_name("corner_slacks.txt")
     failed = False
     lines = []
     for file_name, metric, rule, meaning in CHECKS:
@@ -43,6 +44,21 @@ def main():
     else:
         failed |= opens != 0
         lines.append(f"{unit}: nets not fully routed: {opens} {'ok' if opens == 0 else 'FAIL'}")
+
+    # Worst slack of each kind at each corner, written by the same hook
+    try:
+        corners = [line.split() for line in slack_file.read_text().splitlines() if line.strip()]
+        slacks = [(kind, corner, float(value)) for kind, corner, value in corners]
+        if len(slacks) != 4:
+            raise ValueError
+    except (OSError, ValueError):
+        lines.append(f"{unit}: slack by corner: missing ({slack_file.name}) FAIL")
+        failed = True
+    else:
+        for kind, corner, value in slacks:
+            good = value >= 0
+            failed |= not good
+            lines.append(f"{unit}: worst {kind} slack (ps) at {corner}: {value:g} {'ok' if good else 'FAIL'}")
 
     print("\n".join(lines))
     sys.exit(1 if failed else 0)
