@@ -56,64 +56,66 @@ proc interface {share outputs inputs} {
 interface leaves {rxp_xl_slot} {rxp_xl_slot}
 interface leaves {rxp_err_evt} {rxp_err_evt}
 interface leaves {xl_oq_slot} {xl_oq_slot xl_trk_slot xl_rw_slot}
+interface leaves {xl_oq_steer} {xl_oq_steer}
 interface enters {xl_err_evt} {xl_err_evt}
 interface leaves {xl_regs_rdata} {xl_regs_rdata}
 
 # Register file
 interface leaves {regs_xl_req} {regs_xl_req}
 interface leaves {regs_err_req} {regs_err_req}
-interface 30 {regs_db_req} {regs_db_req}
+interface leaves {regs_db_req} {regs_db_req}
 interface leaves {regs_trk_req} {regs_trk_req}
-interface 40 {regs_trk_timeout_us} {regs_trk_timeout_us}
+interface leaves {regs_trk_timeout_us} {regs_trk_timeout_us}
 interface leaves {regs_lcq_rd_data regs_lcq_rd_valid} {regs_lcq_rd_data regs_lcq_rd_valid}
 interface leaves {regs_oq_post_done} {regs_split_post_done}
-interface 15 {regs_oq_post_ready} {regs_split_post_ready}
-interface 30 {regs_oq_row_pop} {regs_split_row_pop}
+interface leaves {regs_oq_post_ready} {regs_split_post_ready}
+interface leaves {regs_oq_row_pop} {regs_split_row_pop}
 interface leaves {db_regs_rdata} {db_regs_rdata}
 interface leaves {err_regs_rdata} {err_regs_rdata}
 interface leaves {trk_regs_rdata} {trk_regs_rdata}
 
 # Error unit
-interface 15 {err_down} {err_xl_far_down err_oq_far_down err_tx_down err_lcq_down err_trk_req_down err_trk_cpl_down err_lck_far_down err_lck_req_down err_atm_req_down err_atm_cpl_down err_db_down err_regs_down}
+interface leaves {err_down} {err_xl_far_down err_oq_far_down err_tx_down err_lcq_down err_trk_req_down err_trk_cpl_down err_lck_far_down err_lck_req_down err_atm_req_down err_atm_cpl_down err_db_down err_regs_down}
 interface leaves {err_msix_req} {err_db_msix_req}
 interface leaves {oq_err_flush_done} {oq_err_flush_done}
-interface 45 {lcq_err_flush_done} {lcq_err_flush_done}
+interface leaves {lcq_err_flush_done} {lcq_err_flush_done}
 interface leaves {trk_err_flush_done} {trk_err_flush_done}
 interface 50 {tx_err_idle} {tx_err_idle}
 
 # Sequence numbers
-interface 50 {oq_seq_count} {oq_tx_seq_count oq_lcq_seq_count oqx_trk_seq_count oqy_rw_seq_count oqy_trk_seq_count oq_db_seq_count}
-interface 55 {oq_tx_seq_next oq_tx_seq_after} {oq_tx_seq_next oq_tx_seq_after}
-interface 35 {oq_atm_seq} {oq_atm_seq}
+interface leaves {oq_seq_count} {oq_tx_seq_count oq_lcq_seq_count oqx_trk_seq_count oqy_rw_seq_count oqy_trk_seq_count oq_db_seq_count}
+interface leaves {oq_tx_seq_next oq_tx_seq_after} {oq_tx_seq_next oq_tx_seq_after}
+interface leaves {oq_atm_seq} {oq_atm_seq}
 interface 20 {atm_oq_seq_take} {atm_oq_seq_take}
 
 # Crossing posted
 interface leaves {oq_tx_post_hdr} {oq_tx_post_hdr}
-interface 35 {oq_tx_post_valid} {oq_tx_post_valid}
+interface 30 {oq_tx_post_valid} {oq_tx_post_valid}
 interface 40 {oq_tx_row oq_tx_row_valid oq_tx_row_last} {oq_tx_row oq_tx_row_valid oq_tx_row_last}
 interface 30 {oq_tx_row_tlp_done oq_tx_row_tlp_bad oq_tx_row_next_bad} {oq_tx_row_tlp_done oq_tx_row_tlp_bad oq_tx_row_next_bad}
-interface 50 {tx_oq_post_ready tx_oq_row_pop} {tx_oq_post_ready tx_oq_row_pop}
+interface leaves {tx_oq_post_ready tx_oq_row_pop} {tx_oq_post_ready tx_oq_row_pop}
 
 # Non-posted
 interface leaves {oq_trk_np oq_trk_np_enq} {oq_lck_np oq_trk_np oq_lck_np_enq oq_trk_np_enq}
-interface 25 {oq_trk_np_valid} {oq_lck_np_valid oq_trk_np_valid}
+interface leaves {oq_trk_np_valid} {oq_lck_np_valid oq_trk_np_valid}
 interface 30 {lck_oq_np_ready trk_oq_np_ready} {trk_oq_np_ready}
-interface 50 {oq_trk_inflight_inc oq_trk_inflight_win} {oq_trk_inflight_inc oq_trk_inflight_win}
+interface leaves {oq_trk_inflight_inc oq_trk_inflight_win} {oq_trk_inflight_inc oq_trk_inflight_win}
 interface leaves {oq_lcq_np oq_lcq_np_enq} {oq_lcq_np oq_lcq_np_enq}
-interface 45 {oq_lcq_np_valid} {oq_lcq_np_valid}
+interface leaves {oq_lcq_np_valid} {oq_lcq_np_valid}
 interface 40 {lcq_oq_np_ready} {lcq_oq_np_ready}
 interface leaves {trk_oq_age_tick} {trk_oq_age_tick trk_lck_age_tick age_tick}
 
 # Local posted split
 interface leaves {oq_regs_post} {oq_split_post}
-interface 25 {oq_regs_post_valid oq_regs_row_valid} {oq_split_post_valid oq_split_row_valid}
-interface 45 {oq_regs_row oq_regs_row_last} {oq_split_row oq_split_row_last}
+interface leaves {oq_regs_post_valid} {oq_split_post_valid}
+interface 55 {oq_regs_row_valid} {oq_split_row_valid}
+interface 55 {oq_regs_row oq_regs_row_last} {oq_split_row oq_split_row_last}
 interface 35 {split_regs_post} {oq_regs_post}
-interface 45 {split_regs_post_valid split_regs_row_valid} {oq_regs_post_valid oq_regs_row_valid}
-interface 65 {split_regs_row split_regs_row_last} {oq_regs_row oq_regs_row_last}
+interface 75 {split_regs_post_valid split_regs_row_valid} {oq_regs_post_valid oq_regs_row_valid}
+interface 75 {split_regs_row split_regs_row_last} {oq_regs_row oq_regs_row_last}
 interface 35 {split_sync_post} {split_sync_post}
-interface 45 {split_sync_valid} {split_sync_valid}
-interface 65 {split_sync_row split_sync_last} {split_sync_row split_sync_last}
+interface 75 {split_sync_valid} {split_sync_valid}
+interface 75 {split_sync_row split_sync_last} {split_sync_row split_sync_last}
 interface 55 {split_oq_post_ready} {regs_oq_post_ready}
 interface 55 {split_oq_row_pop} {regs_oq_row_pop}
 interface 35 {split_oq_post_done} {regs_oq_post_done}
@@ -128,20 +130,21 @@ interface 15 {sync_lcq_ready} {sync_lcq_ready}
 interface leaves {sync_lcq_rd_row sync_lcq_rd_valid} {sync_lcq_rd_row sync_lcq_rd_valid}
 interface 40 {lcq_tx_cpl lcq_tx_cpl_valid} {lcq_tx_cpl lcq_tx_cpl_valid}
 interface 30 {lcq_tx_row lcq_tx_row_valid} {lcq_tx_row lcq_tx_row_valid}
-interface 60 {tx_lcq_cpl_ready tx_lcq_row_pop} {tx_lcq_cpl_ready tx_lcq_row_pop}
+interface leaves {tx_lcq_cpl_ready tx_lcq_row_pop} {tx_lcq_cpl_ready tx_lcq_row_pop}
+interface leaves {tx_lcq_idle} {tx_lcq_idle}
 
 # Egress
 interface leaves {tx_posted_sent} {tx_atm_posted_sent tx_trk_posted_sent tx_db_posted_sent}
 interface 35 {trk_tx_np trk_tx_np_valid} {trk_tx_np trk_tx_np_valid}
-interface 40 {tx_trk_np_ready} {tx_trk_np_ready}
+interface leaves {tx_trk_np_ready} {tx_trk_np_ready}
 interface 35 {atm_tx_post_valid} {atm_tx_post_valid}
-interface 50 {atm_tx_post_hdr} {atm_tx_post_hdr}
+interface 45 {atm_tx_post_hdr} {atm_tx_post_hdr}
 interface enters {atm_tx_post_row} {atm_tx_post_row}
-interface 15 {tx_atm_post_ready} {tx_atm_post_ready}
+interface leaves {tx_atm_post_ready} {tx_atm_post_ready}
 interface 40 {rw_tx_cpl rw_tx_cpl_valid} {rw_tx_cpl rw_tx_cpl_valid}
 interface 40 {rw_tx_row rw_tx_row_valid} {rw_tx_row rw_tx_row_valid}
 interface leaves {rw_tx_abort rw_tx_abort_valid} {rw_tx_abort rw_tx_abort_valid}
-interface 50 {tx_rw_cpl_ready tx_rw_row_pop tx_rw_abort_ready} {tx_rw_cpl_ready tx_rw_row_pop tx_rw_abort_ready}
+interface leaves {tx_rw_cpl_ready tx_rw_row_pop tx_rw_abort_ready} {tx_rw_cpl_ready tx_rw_row_pop tx_rw_abort_ready}
 interface leaves {trk_err_evt} {trk_err_evt}
 
 # Inside the request path
@@ -156,7 +159,8 @@ interface leaves {atm_trk_rd atm_trk_rd_valid} {atm_trk_rd atm_trk_rd_valid}
 interface 15 {trk_atm_rd_ready} {trk_atm_rd_ready}
 interface leaves {trk_atm_end} {trk_atm_end}
 interface 50 {atm_trk_done atm_trk_log} {atm_trk_done atm_trk_log}
-interface leaves {atm_trk_done_win atm_trk_log_rec} {atm_trk_done_win atm_trk_log_rec}
+interface leaves {atm_trk_done_win} {atm_trk_done_win}
+interface enters {atm_trk_log_rec} {atm_trk_log_rec}
 interface 35 {trk_atm_log_ok} {trk_atm_log_ok}
 interface leaves {trk_rw_wr} {trk_rw_wr}
 interface 50 {trk_rw_cmd trk_rw_cmd_valid} {trk_rw_cmd trk_rw_cmd_valid}
