@@ -105,10 +105,12 @@ endef
 
 # Equivalence of the routed netlist with the RTL
 # The reference is the RTL at the unit's parameters, with the RAM macros as
-# black boxes compared at their pins. The units of EQUIV_RESET_UNITS are
-# compared from reset, with rst_n held low first. The boxes come from the reference's own
+# black boxes compared at their pins. The boxes come from the reference's own
 # list, so the macros' Liberty files stay out of the job. The checker wants its inputs one
-# folder below the folder it runs in.
+# folder below the folder it runs in. The units of EQUIV_RESET_UNITS are
+# compared from reset, with rst_n held low for EQUIV_RESET_CYCLES cycles first.
+EQUIV_RESET_CYCLES ?= 2
+
 define equiv_run
 	mkdir -p $$unit_dir/equiv/in
 	cp $$unit_dir/flow/results/asap7/$(PNR_TOP)/base/6_final.v $$unit_dir/equiv/in/net.v
@@ -128,7 +130,7 @@ define equiv_run
 	  echo "golden_x: free"
 	  echo "coarse_cells: true"
 	  echo "clock: ['clk']"
-	  $(if $(filter $(PNR_TOP),$(EQUIV_RESET_UNITS)),echo "reset: {rst_n: 0}")
+	  $(if $(filter $(PNR_TOP),$(EQUIV_RESET_UNITS)),echo "reset: {rst_n: 0}"; echo "reset_cycles: $(EQUIV_RESET_CYCLES)")
 	  echo "hints: ['in/stages']"
 	  echo "budget_wall_s: $(or $(EQUIV_BUDGET_$(PNR_TOP)),$(EQUIV_BUDGET))"
 	  echo "threads: $(EQUIV_THREADS)"
