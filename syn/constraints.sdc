@@ -80,25 +80,26 @@ interface leaves {err_msix_req} {err_db_msix_req}
 interface leaves {oq_err_flush_done} {oq_err_flush_done}
 interface leaves {lcq_err_flush_done} {lcq_err_flush_done}
 interface leaves {trk_err_flush_done} {trk_err_flush_done}
-interface 50 {tx_err_idle} {tx_err_idle}
+interface 20 {tx_err_idle} {tx_err_idle}
 
 # Sequence numbers
 interface leaves {oq_seq_count} {oq_tx_seq_count oq_lcq_seq_count oqx_trk_seq_count oqy_rw_seq_count oqy_trk_seq_count oq_db_seq_count}
 interface leaves {oq_tx_seq_next oq_tx_seq_after} {oq_tx_seq_next oq_tx_seq_after}
 interface leaves {oq_atm_seq} {oq_atm_seq}
-interface 20 {atm_oq_seq_take} {atm_oq_seq_take}
+interface 30 {atm_oq_seq_take} {atm_oq_seq_take}
 
 # Crossing posted
 interface leaves {oq_tx_post_hdr} {oq_tx_post_hdr}
 interface 30 {oq_tx_post_valid} {oq_tx_post_valid}
-interface 40 {oq_tx_row oq_tx_row_valid oq_tx_row_last} {oq_tx_row oq_tx_row_valid oq_tx_row_last}
-interface 30 {oq_tx_row_tlp_done oq_tx_row_tlp_bad oq_tx_row_next_bad} {oq_tx_row_tlp_done oq_tx_row_tlp_bad oq_tx_row_next_bad}
+interface enters {oq_tx_row oq_tx_row_last} {oq_tx_row oq_tx_row_last}
+interface 70 {oq_tx_row_valid} {oq_tx_row_valid}
+interface enters {oq_tx_row_tlp_done oq_tx_row_tlp_bad oq_tx_row_next_bad} {oq_tx_row_tlp_done oq_tx_row_tlp_bad oq_tx_row_next_bad}
 interface leaves {tx_oq_post_ready tx_oq_row_pop} {tx_oq_post_ready tx_oq_row_pop}
 
 # Non-posted
 interface leaves {oq_trk_np oq_trk_np_enq} {oq_lck_np oq_trk_np oq_lck_np_enq oq_trk_np_enq}
 interface leaves {oq_trk_np_valid} {oq_lck_np_valid oq_trk_np_valid}
-interface 30 {lck_oq_np_ready trk_oq_np_ready} {trk_oq_np_ready}
+interface leaves {lck_oq_np_ready trk_oq_np_ready} {trk_oq_np_ready}
 interface leaves {oq_trk_inflight_inc oq_trk_inflight_win} {oq_trk_inflight_inc oq_trk_inflight_win}
 interface leaves {oq_lcq_np oq_lcq_np_enq} {oq_lcq_np oq_lcq_np_enq}
 interface leaves {oq_lcq_np_valid} {oq_lcq_np_valid}
@@ -129,7 +130,8 @@ interface 50 {lcq_sync_access lcq_sync_valid} {lcq_sync_access lcq_sync_valid}
 interface 15 {sync_lcq_ready} {sync_lcq_ready}
 interface leaves {sync_lcq_rd_row sync_lcq_rd_valid} {sync_lcq_rd_row sync_lcq_rd_valid}
 interface 40 {lcq_tx_cpl lcq_tx_cpl_valid} {lcq_tx_cpl lcq_tx_cpl_valid}
-interface 30 {lcq_tx_row lcq_tx_row_valid} {lcq_tx_row lcq_tx_row_valid}
+interface enters {lcq_tx_row} {lcq_tx_row}
+interface 70 {lcq_tx_row_valid} {lcq_tx_row_valid}
 interface leaves {tx_lcq_cpl_ready tx_lcq_row_pop} {tx_lcq_cpl_ready tx_lcq_row_pop}
 interface leaves {tx_lcq_idle} {tx_lcq_idle}
 
@@ -137,40 +139,42 @@ interface leaves {tx_lcq_idle} {tx_lcq_idle}
 interface leaves {tx_posted_sent} {tx_atm_posted_sent tx_trk_posted_sent tx_db_posted_sent}
 interface 35 {trk_tx_np trk_tx_np_valid} {trk_tx_np trk_tx_np_valid}
 interface leaves {tx_trk_np_ready} {tx_trk_np_ready}
-interface 35 {atm_tx_post_valid} {atm_tx_post_valid}
-interface 45 {atm_tx_post_hdr} {atm_tx_post_hdr}
-interface enters {atm_tx_post_row} {atm_tx_post_row}
+interface 30 {atm_tx_post_valid} {atm_tx_post_valid}
+interface 30 {atm_tx_post_hdr} {atm_tx_post_hdr}
+interface leaves {atm_tx_post_row} {atm_tx_post_row}
 interface leaves {tx_atm_post_ready} {tx_atm_post_ready}
-interface 40 {rw_tx_cpl rw_tx_cpl_valid} {rw_tx_cpl rw_tx_cpl_valid}
-interface 40 {rw_tx_row rw_tx_row_valid} {rw_tx_row rw_tx_row_valid}
+interface leaves {rw_tx_cpl rw_tx_cpl_valid} {rw_tx_cpl rw_tx_cpl_valid}
+interface leaves {rw_tx_row rw_tx_row_valid} {rw_tx_row rw_tx_row_valid}
 interface leaves {rw_tx_abort rw_tx_abort_valid} {rw_tx_abort rw_tx_abort_valid}
 interface leaves {tx_rw_cpl_ready tx_rw_row_pop tx_rw_abort_ready} {tx_rw_cpl_ready tx_rw_row_pop tx_rw_abort_ready}
 interface leaves {trk_err_evt} {trk_err_evt}
 
 # Inside the request path
+# The sub-units read the configuration from the request path's own registers
+interface leaves {} {cfg_trk_cpl cfg_rw_req cfg_atm_bdf}
 interface leaves {lck_trk_np lck_trk_np_valid} {lck_trk_np lck_trk_np_valid lck_atm lck_atm_valid}
 interface 30 {trk_lck_np_ready} {trk_lck_np_ready}
 interface 25 {atm_lck_ready} {trk_lck_np_ready}
 interface leaves {trk_lck_rel_valid trk_lck_rel_idx} {rel_lck_valid rel_lck_idx}
-interface 35 {atm_lck_rel_valid atm_lck_rel_idx} {rel_lck_valid rel_lck_idx}
+interface leaves {atm_lck_rel_valid atm_lck_rel_idx} {rel_lck_valid rel_lck_idx}
 interface leaves {lck_flush_done} {}
 interface leaves {atm_flush_done} {}
 interface leaves {atm_trk_rd atm_trk_rd_valid} {atm_trk_rd atm_trk_rd_valid}
 interface 15 {trk_atm_rd_ready} {trk_atm_rd_ready}
 interface leaves {trk_atm_end} {trk_atm_end}
-interface 50 {atm_trk_done atm_trk_log} {atm_trk_done atm_trk_log}
+interface 40 {atm_trk_done atm_trk_log} {atm_trk_done atm_trk_log}
 interface leaves {atm_trk_done_win} {atm_trk_done_win}
 interface enters {atm_trk_log_rec} {atm_trk_log_rec}
-interface 35 {trk_atm_log_ok} {trk_atm_log_ok}
+interface leaves {trk_atm_log_ok} {trk_atm_log_ok}
 interface leaves {trk_rw_wr} {trk_rw_wr}
-interface 50 {trk_rw_cmd trk_rw_cmd_valid} {trk_rw_cmd trk_rw_cmd_valid}
-interface 40 {rw_trk_cmd_ready rw_trk_rows_read} {rw_trk_cmd_ready rw_trk_rows_read}
-interface 55 {trk_rw_abort trk_rw_abort_valid} {trk_rw_abort trk_rw_abort_valid}
-interface 20 {rw_trk_abort_ready} {rw_trk_abort_ready}
-interface enters {rw_atm_data rw_atm_data_valid} {rw_atm_data rw_atm_data_valid}
+interface enters {trk_rw_cmd trk_rw_cmd_valid} {trk_rw_cmd trk_rw_cmd_valid}
+interface leaves {rw_trk_cmd_ready rw_trk_rows_read} {rw_trk_cmd_ready rw_trk_rows_read}
+interface enters {trk_rw_abort trk_rw_abort_valid} {trk_rw_abort trk_rw_abort_valid}
+interface leaves {rw_trk_abort_ready} {rw_trk_abort_ready}
+interface leaves {rw_atm_data rw_atm_data_valid} {rw_atm_data rw_atm_data_valid}
 interface leaves {atm_rw_cpl} {atm_rw_cpl}
-interface 15 {atm_rw_cpl_valid} {atm_rw_cpl_valid}
-interface 55 {rw_atm_cpl_ready} {rw_atm_cpl_ready}
+interface leaves {atm_rw_cpl_valid} {atm_rw_cpl_valid}
+interface leaves {rw_atm_cpl_ready} {rw_atm_cpl_ready}
 
 # Driver's share of each port
 # A port that two rows name keeps the driver's largest share as an input and
