@@ -153,7 +153,7 @@ interface leaves {trk_err_evt} {trk_err_evt}
 # The sub-units read the configuration from the request path's own registers
 interface leaves {} {cfg_trk_cpl cfg_rw_req cfg_atm_bdf}
 interface leaves {lck_trk_np lck_trk_np_valid} {lck_trk_np lck_trk_np_valid lck_atm lck_atm_valid}
-interface 30 {trk_lck_np_ready} {trk_lck_np_ready}
+interface 35 {trk_lck_np_ready} {trk_lck_np_ready}
 interface 25 {atm_lck_ready} {trk_lck_np_ready}
 interface leaves {trk_lck_rel_valid trk_lck_rel_idx} {rel_lck_valid rel_lck_idx}
 interface leaves {atm_lck_rel_valid atm_lck_rel_idx} {rel_lck_valid rel_lck_idx}
