@@ -86,7 +86,7 @@ interface 20 {tx_err_idle} {tx_err_idle}
 interface leaves {oq_seq_count} {oq_tx_seq_count oq_lcq_seq_count oqx_trk_seq_count oqy_rw_seq_count oqy_trk_seq_count oq_db_seq_count}
 interface leaves {oq_tx_seq_next oq_tx_seq_after} {oq_tx_seq_next oq_tx_seq_after}
 interface leaves {oq_atm_seq} {oq_atm_seq}
-interface 30 {atm_oq_seq_take} {atm_oq_seq_take}
+interface 35 {atm_oq_seq_take} {atm_oq_seq_take}
 
 # Crossing posted
 interface leaves {oq_tx_post_hdr} {oq_tx_post_hdr}
@@ -162,9 +162,9 @@ interface leaves {atm_flush_done} {}
 interface leaves {atm_trk_rd atm_trk_rd_valid} {atm_trk_rd atm_trk_rd_valid}
 interface 15 {trk_atm_rd_ready} {trk_atm_rd_ready}
 interface leaves {trk_atm_end} {trk_atm_end}
-interface 40 {atm_trk_done atm_trk_log} {atm_trk_done atm_trk_log}
+interface leaves {atm_trk_done atm_trk_log} {atm_trk_done atm_trk_log}
 interface leaves {atm_trk_done_win} {atm_trk_done_win}
-interface enters {atm_trk_log_rec} {atm_trk_log_rec}
+interface leaves {atm_trk_log_rec} {atm_trk_log_rec}
 interface leaves {trk_atm_log_ok} {trk_atm_log_ok}
 interface leaves {trk_rw_wr} {trk_rw_wr}
 interface enters {trk_rw_cmd trk_rw_cmd_valid} {trk_rw_cmd trk_rw_cmd_valid}
