@@ -119,6 +119,12 @@ define equiv_run
 	  $(addprefix --blackbox ,$(RAM_MACROS)) -o $$unit_dir/equiv/in/ref.v \
 	  $$(grep -v '^[-+]' $(DESIGN_LIST)) $$(grep -v '^[-+]' $(MODEL_LIST)) \
 	  > $$unit_dir/equiv/ref.log 2>&1
+	# The stages name the RAM macros without defining them, and the checker
+	# skips every stage it cannot read, so each copy that names one gets the
+	# boxes appended
+	for stage in $$(grep -l -F $(addprefix -e ,$(RAM_MACROS)) $$unit_dir/equiv/in/stages/*.v); do
+	  cat $$unit_dir/equiv/in/ref.v.boxes >> $$stage
+	done
 	{
 	  echo "input_paths:"
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
