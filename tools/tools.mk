@@ -107,7 +107,10 @@ endef
 # The reference is the RTL at the unit's parameters, with the RAM macros as
 # black boxes compared at their pins. The boxes come from the reference's own
 # list, so the macros' Liberty files stay out of the job. The checker wants its inputs one
-# folder below the folder it runs in.
+# folder below the folder it runs in. The units of EQUIV_RESET_UNITS are
+# compared from reset, with rst_n held low for EQUIV_RESET_CYCLES cycles first.
+EQUIV_RESET_CYCLES ?= 2
+
 define equiv_run
 	mkdir -p $$unit_dir/equiv/in
 	cp $$unit_dir/flow/results/asap7/$(PNR_TOP)/base/6_final.v $$unit_dir/equiv/in/net.v
@@ -116,6 +119,12 @@ define equiv_run
 	  $(addprefix --blackbox ,$(RAM_MACROS)) -o $$unit_dir/equiv/in/ref.v \
 	  $$(grep -v '^[-+]' $(DESIGN_LIST)) $$(grep -v '^[-+]' $(MODEL_LIST)) \
 	  > $$unit_dir/equiv/ref.log 2>&1
+	# The stages name the RAM macros without defining them, and the checker
+	# skips every stage it cannot read, so each copy that names one gets the
+	# boxes appended
+	for stage in $$(grep -l -F $(addprefix -e ,$(RAM_MACROS)) $$unit_dir/equiv/in/stages/*.v); do
+	  cat $$unit_dir/equiv/in/ref.v.boxes >> $$stage
+	done
 	{
 	  echo "input_paths:"
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
@@ -127,6 +136,7 @@ define equiv_run
 	  echo "golden_x: free"
 	  echo "coarse_cells: true"
 	  echo "clock: ['clk']"
+	  $(if $(filter $(PNR_TOP),$(EQUIV_RESET_UNITS)),echo "reset: {rst_n: 0}"; echo "reset_cycles: $(EQUIV_RESET_CYCLES)")
 	  echo "hints: ['in/stages']"
 	  echo "budget_wall_s: $(or $(EQUIV_BUDGET_$(PNR_TOP)),$(EQUIV_BUDGET))"
 	  echo "threads: $(EQUIV_THREADS)"
