@@ -326,7 +326,7 @@ the parameter set.
    * - ``BUILD_DIR``
      - build folder, ``build/dv`` by default
    * - ``JOBS``
-     - compile jobs of the Verilator build
+     - C++ compile jobs of the Verilator build (the model is not rebuilt when only this changes)
    * - ``SIM_JOBS``
      - test modules simulated at the same time, each in a simulator of its own (half the cores by default)
 
@@ -400,14 +400,15 @@ The check fails in any of these cases:
 Coverage in CI
 --------------
 
-CI runs the top-level suite twice, once in ``make test`` and once in
-``make coverage``, instead of taking the coverage from the test run. The two
-steps then run side by side on their own builds and neither waits for the
-other. The test step keeps a model without coverage counters, and
-``make coverage`` works alone on a clean tree. The cost is the second
-Verilator build and the second run, on the three cores that CI gives the step
-(``COVERAGE_JOBS``). The longest test module, ``test_targets``, sets the
-length of the run, so more cores would shorten it little.
+CI simulates the top-level suite once. The top-level target of ``make test``
+runs ``make -C dv test COVERAGE=1``, so the modules run on the coverage build
+with assertions on, and ``make coverage COVERAGE_REUSE=1`` then only checks
+the data they wrote. The runner writes ``run.json`` into the build folder when
+the run starts and again when it ends. The check fails when that record is
+missing, when the run has not ended, was narrowed with ``TESTCASE``, left out
+a module or was not built for coverage, and when a module's data is older
+than the run. ``make coverage`` alone still builds and runs the suite before
+the check.
 
 Start state and seeds
 =====================
