@@ -161,7 +161,7 @@ The classes take turns (posted, requests, completions), and the two completion s
 within theirs. Posted writes never wait for a stamp. An abort from the rewritten completion source
 (a completion with ``no_stamp``, sent there when data of its read went before it) skips the turn
 and goes first. The turns still put a posted write in segment 1 of such a beat, and a long write
-then owns the beats that follow.
+then owns the beats that follow. During a flush the rule is tighter, as described under Aborts.
 
 Aborts
 ------
@@ -184,6 +184,21 @@ that would put the turn logic in front of the abort decision, and a waiting abor
 segment 0 of the next beat. Aborts take completion header credit like any completion, two in a
 beat that carries two. With infinite completion credit, as hosts advertise, a queue of aborts
 leaves at two per beat, so 128 aborts take 64 beats.
+
+When the far side drops, the atomic engine answers its lock entries with Completer Abort too, but
+those come through the rewriter's ordinary completion path as data-less completions with
+``no_stamp``, and many of them arrive after the abort path has run dry. The scheduler sees one head
+of that source, so only one of them can start in a beat. Were the turns to put a posted write beside
+each one, a backlog of 256-byte pieces would let out one abort every five beats, and 64 of them
+would take 320 beats. We therefore keep an abort run flag, which is set by any abort on the abort
+path and stays set while the rewriter's head is a ``no_stamp`` completion, and for 16 cycles after
+the last one. While the flag is set, such a completion in segment 0 is treated like a lone abort:
+segment 1 goes only to a TLP that ends there and is not a completion, and that TLP leaves the class
+turn alone. The 64 engine aborts then leave one per beat ahead of the posted writes. Note that
+the tracker also sends the aborts of timed-out requests on the abort path, so a timeout can set the
+flag too. A run of bridge aborts is bounded by the tag and lock tables, and posted writes wait only
+while it lasts. With no abort on the abort path the flag stays low, and the turns put a posted
+write beside these completions as before.
 
 Credits
 -------
@@ -418,6 +433,10 @@ rows it is owed and that the flush is reported only after ``tx_lcq_idle``.
      - aborts among all sources with backpressure and finite completion credit
    * - ``test_abort_link_down``
      - aborts dropped toward a down side, paired again once it is back
+   * - ``test_bridge_aborts_beside_posted``
+     - 64 data-less ``no_stamp`` completions of the rewriter and 16 writes of 256 bytes. After two
+       aborts on the abort path, no write ends among the completions, which leave one per beat.
+       Without them, each completion has a write beside it and all 16 writes end among them
    * - ``test_lcq_row_stream``
      - local completions of up to 128 dwords with their rows on a stream, some late
    * - ``test_lcq_rows_late_after_header``
@@ -475,6 +494,10 @@ synthesis from ``make synth SYNTH_TOP=edy_tx_arb`` at the slow corner.
      - 2 cycles
    * - 128 queued aborts, controller always ready
      - 64 beats with two aborts, the last out 65 cycles after the first was offered
+   * - 64 rewriter aborts and 16 writes of 256 bytes, during a flush
+     - the 2 aborts of the abort path and the 64 completions end within 66 cycles, no write between
+   * - the same outside a flush
+     - the 64 completions end over 127 cycles, with the 16 writes between them
 
 Synthesis
 ~~~~~~~~~

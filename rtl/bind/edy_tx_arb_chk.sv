@@ -29,6 +29,7 @@ module edy_tx_arb_chk
     input logic       [              1:0]      abt_valid,
     input logic       [              1:0]      abt_pop,
     input logic       [              1:0]      abt_lane,
+    input logic                                abort_run,
     input logic                                sched_room,
     input logic                                oq_tx_post_valid,
     input logic                                tx_oq_post_ready,
@@ -365,9 +366,13 @@ module edy_tx_arb_chk
     ) >= 0);
   end
 
-  // Posted never waits on the other classes for long
+  // Posted never waits on the other classes for long. The rewriter's own
+  // aborts go ahead like those of the abort path while a flush runs.
   logic              posted_ready;
   logic [WAIT_W-1:0] posted_wait;
+  logic              rw_abort_start;
+
+  assign rw_abort_start = abort_run && head_pop[SRC_RW] && head_cand[SRC_RW].no_stamp;
 
   assign posted_ready = !err_tx_down && head_valid[SRC_OQ] && posted_order_ok && posted_credit_ok
                       && oq_front_valid;
@@ -375,7 +380,8 @@ module edy_tx_arb_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       posted_wait <= '0;
-    end else if (!posted_ready || split_start || drop_go || posted_start || abt_lane != '0) begin
+    end else if (!posted_ready || split_start || drop_go || posted_start || abt_lane != '0 ||
+               rw_abort_start) begin
       posted_wait <= '0;
     end else if (ctl_tx_ready) begin
       posted_wait <= posted_wait + 1'b1;
@@ -492,6 +498,7 @@ bind edy_tx_arb edy_tx_arb_chk u_edy_tx_arb_chk (
     .abt_valid        (abt_valid),
     .abt_pop          (abt_pop),
     .abt_lane         (u_sched.abt_lane),
+    .abort_run        (u_sched.abort_run),
     .sched_room       (room),
     .oq_tx_post_valid (oq_tx_post_valid),
     .tx_oq_post_ready (tx_oq_post_ready),

@@ -16,6 +16,7 @@ module edy_tx_pick
     input logic                 split_pick_final,
     input logic                 split_pick_need_whole,
     input logic     [      1:0] abt_pick_valid,
+    input logic                 abt_pick_run,
 
     input logic [ROWS_PER_SLOT-1:0] oq_pick_row_valid,
     input logic [ROWS_PER_SLOT-1:0] oq_pick_row_last,
@@ -113,6 +114,13 @@ module edy_tx_pick
   end
 
   // Segment 1
+  logic rw_abort_lead;
+  logic lone_lead;
+
+  assign rw_abort_lead = abt_pick_run && first_go_raw && (first_src == SRC_RW) &&
+      head_pick_cand[SRC_RW].no_stamp;
+  assign lone_lead = abt_lane_raw[0] || rw_abort_lead;
+
   assign seg1_free = (cont_go_raw && cont.ends_seg0) || (first_go_raw && first_place.ends_seg0) ||
       abt_lane_raw[0];
 
@@ -141,8 +149,9 @@ module edy_tx_pick
       end
       if (first_go_raw && (first_src == tx_src_e'(s))) elig1[s] = 1'b0;
       // Beside a lone abort only a TLP that ends in segment 1, so the next
-      // abort is not held behind a long write
-      if (abt_lane_raw[0] && ((SRC_CLASS[s] == CLASS_CPL) || !place1[s].ends)) elig1[s] = 1'b0;
+      // abort is not held behind a long write. During a flush the rewriter's
+      // own aborts count as lone aborts too.
+      if (lone_lead && ((SRC_CLASS[s] == CLASS_CPL) || !place1[s].ends)) elig1[s] = 1'b0;
       if (open_q.valid && (open_q.src == tx_src_e'(s)) && !cont.hand_over) elig1[s] = 1'b0;
     end
     if (split_pick_need_whole && (!whole_ok || (open_q.valid && open_q.src == SRC_OQ))) begin

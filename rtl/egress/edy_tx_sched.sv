@@ -170,6 +170,28 @@ module edy_tx_sched
 
   assign cont_row_ok = cont.row_ok;
 
+  // Abort run. The far side's flush also sends aborts through the rewriter's
+  // completion path, and those often come after the abort path has run dry.
+  // We treat the rewriter's data-less completions as aborts from the first
+  // abort on the abort path until none has been seen for ABORT_HOLD cycles.
+  localparam int unsigned ABORT_HOLD = 16;
+
+  logic [$clog2(ABORT_HOLD+1)-1:0] abort_hold_q;
+  logic                            abort_run;
+
+  assign abort_run = (abort_hold_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_hold_q <= '0;
+    end else if (abt_sched_valid[0] ||
+                 (abort_run && head_sched_valid[SRC_RW] && head_sched_cand[SRC_RW].no_stamp)) begin
+      abort_hold_q <= ($clog2(ABORT_HOLD+1))'(ABORT_HOLD);
+    end else if (abort_run) begin
+      abort_hold_q <= abort_hold_q - 1'b1;
+    end
+  end
+
   // Decision
   logic                                  abort_go;
   logic                                  cont_go;
@@ -194,6 +216,7 @@ module edy_tx_sched
       .split_pick_final     (split_sched_final),
       .split_pick_need_whole(split_sched_need_whole),
       .abt_pick_valid       (abt_sched_valid),
+      .abt_pick_run         (abort_run),
       .oq_pick_row_valid    (oq_sched_row_valid),
       .oq_pick_row_last     (oq_sched_row_last),
       .oq_pick_tlp_done     (oq_sched_tlp_done),
@@ -424,6 +447,11 @@ module edy_tx_sched
     end
   end
 
+  logic rw_abort_first;
+
+  assign rw_abort_first = abort_run && first.go && (first.src == SRC_RW) &&
+      head_sched_cand[SRC_RW].no_stamp;
+
   // Turns. A TLP that starts in segment 1 beside an abort leaves the class
   // turn alone. Otherwise a request there would pass the turn to the
   // completions while a posted write too long for segment 1 waits for it.
@@ -432,7 +460,7 @@ module edy_tx_sched
       rr_class   <= CLASS_P;
       rr_cpl_lcq <= 1'b0;
     end else begin
-      if (second.go && !abt_lane[0]) begin
+      if (second.go && !abt_lane[0] && !rw_abort_first) begin
         rr_class <= tx_class_e'((32'(second.cls) + 1) % N_CLASS);
       end else if (first.go) begin
         rr_class <= tx_class_e'((32'(first.cls) + 1) % N_CLASS);

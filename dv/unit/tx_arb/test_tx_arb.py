@@ -992,3 +992,41 @@ async def test_split_on_one_header_credit(dut):
             assert env.cycle < start_cycle + 20000, f"split write stalled, rows {row_delay} cycles apart"
         env.check_clean()
     await drain(env)
+
+
+@cocotb.test()
+@cocotb.parametrize(flush=[False, True])
+async def test_bridge_aborts_beside_posted(dut, flush):
+    """The rewriter's data-less aborts pass a posted backlog one per beat only during a flush"""
+    env = await start(dut, seed=41)
+    rng = env.rng
+
+    # Aborts on the abort path open the flush
+    if flush:
+        for index in range(2):
+            env.add_abort(tag=0x100 + index)
+        await env.step(3)
+
+    for index in range(64):
+        env.add_completion(4 * rng.randrange(0, 32), [], no_stamp=True, status=4, tag=index,
+                           byte_count=rng.randrange(1, 4096))
+    for index in range(16):
+        env.add_posted(0x10_0000 + 0x1000 * index, payload(rng, 64), tag=index)
+    await drain(env)
+
+    # Three-dword completions are the aborts, from either path
+    done = [(cls, end) for (cls, _, size), (_, end, _) in zip(env.seen, env.ends)
+            if cls == model.POSTED or (cls == model.COMPLETION and size == 3)]
+    abort_ends = [end for cls, end in done if cls == model.COMPLETION]
+    last_abort = abort_ends[-1]
+    posted_before = sum(1 for cls, end in done if cls == model.POSTED and end < last_abort)
+    span = last_abort - abort_ends[0]
+    dut._log.info("flush %s: %d aborts over %d cycles, %d writes ended before the last",
+                  flush, len(abort_ends), span, posted_before)
+    if flush:
+        # One write may already be under way when the first abort is seen
+        assert posted_before <= 1, f"{posted_before} writes went ahead of the aborts"
+        assert span <= 64 + 8, f"64 aborts took {span} cycles"
+    else:
+        # A write takes segment 1 beside each abort by the turns
+        assert posted_before == 16, f"only {posted_before} of 16 writes left among the aborts"
