@@ -190,15 +190,15 @@ those come through the rewriter's ordinary completion path as data-less completi
 ``no_stamp``, and many of them arrive after the abort path has run dry. The scheduler sees one head
 of that source, so only one of them can start in a beat. Were the turns to put a posted write beside
 each one, a backlog of 256-byte pieces would let out one abort every five beats, and 64 of them
-would take 320 beats. We therefore keep an abort run flag, which is set by any abort on the abort
-path and stays set while the rewriter's head is a ``no_stamp`` completion, and for 16 cycles after
-the last one. While the flag is set, such a completion in segment 0 is treated like a lone abort:
+would take 320 beats. We therefore keep an abort run flag, which is set while the far side is in
+its down state (``err_tx_far_down``) and by any abort on the abort path, and stays set while the
+rewriter's head is a ``no_stamp`` completion, and for 16 cycles after the last one. While the flag is set, such a completion in segment 0 is treated like a lone abort:
 segment 1 goes only to a TLP that ends there and is not a completion, and that TLP leaves the class
 turn alone. The 64 engine aborts then leave one per beat ahead of the posted writes. Note that
 the tracker also sends the aborts of timed-out requests on the abort path, so a timeout can set the
 flag too. A run of bridge aborts is bounded by the tag and lock tables, and posted writes wait only
-while it lasts. With no abort on the abort path the flag stays low, and the turns put a posted
-write beside these completions as before.
+while it lasts. Outside a far-side down state and with no abort on the abort path the flag stays low, and the
+turns put a posted write beside these completions as before.
 
 Credits
 -------

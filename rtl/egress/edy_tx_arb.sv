@@ -16,6 +16,7 @@ module edy_tx_arb
     input tx_credit_t ctl_tx_credit,
     input cfg_side_t  cfg_tx,
     input logic       err_tx_down,
+    input logic       err_tx_far_down,
 
     // Crossing posted writes from the far ordering queue
     input logic                          oq_tx_post_valid,
@@ -487,6 +488,7 @@ module edy_tx_arb
       .clk                        (clk),
       .rst_n                      (rst_n),
       .err_sched_down             (err_tx_down),
+      .err_sched_far_down         (err_tx_far_down),
       .oq_sched_seq_next          (oq_tx_seq_next),
       .oq_sched_seq_after         (oq_tx_seq_after),
       .pack_sched_room            (room),

@@ -12,6 +12,7 @@ module edy_tx_sched
     input logic clk,
     input logic rst_n,
     input logic err_sched_down,
+    input logic err_sched_far_down,
     input seq_t oq_sched_seq_next,
     input seq_t oq_sched_seq_after,
     input logic pack_sched_room,
@@ -172,8 +173,9 @@ module edy_tx_sched
 
   // Abort run. The far side's flush also sends aborts through the rewriter's
   // completion path, and those often come after the abort path has run dry.
-  // We treat the rewriter's data-less completions as aborts from the first
-  // abort on the abort path until none has been seen for ABORT_HOLD cycles.
+  // We treat the rewriter's data-less completions as aborts while the far side
+  // is down and from the first abort on the abort path, until none has been
+  // seen for ABORT_HOLD cycles.
   localparam int unsigned ABORT_HOLD = 16;
 
   logic [$clog2(ABORT_HOLD+1)-1:0] abort_hold_q;
@@ -184,7 +186,7 @@ module edy_tx_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_hold_q <= '0;
-    end else if (abt_sched_valid[0] ||
+    end else if (err_sched_far_down || abt_sched_valid[0] ||
                  (abort_run && head_sched_valid[SRC_RW] && head_sched_cand[SRC_RW].no_stamp)) begin
       abort_hold_q <= ($clog2(ABORT_HOLD+1))'(ABORT_HOLD);
     end else if (abort_run) begin

@@ -490,6 +490,7 @@ module edy_ntb
         .ctl_tx_credit     (ctl_tx_credit[s]),
         .cfg_tx            (ctl_cfg[s]),
         .err_tx_down       (err_down[s]),
+        .err_tx_far_down   (err_down[F]),
         .oq_tx_post_valid  (oq_tx_post_valid[F]),
         .oq_tx_post_hdr    (oq_tx_post_hdr[F]),
         .oq_tx_row_valid   (oq_tx_row_valid[F]),

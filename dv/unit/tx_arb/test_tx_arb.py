@@ -995,17 +995,19 @@ async def test_split_on_one_header_credit(dut):
 
 
 @cocotb.test()
-@cocotb.parametrize(flush=[False, True])
+@cocotb.parametrize(flush=["none", "abort_path", "far_down"])
 async def test_bridge_aborts_beside_posted(dut, flush):
     """The rewriter's data-less aborts pass a posted backlog one per beat only during a flush"""
     env = await start(dut, seed=41)
     rng = env.rng
 
-    # Aborts on the abort path open the flush
-    if flush:
+    # The flush shows as aborts on the abort path, or as the far side's down state alone
+    if flush == "abort_path":
         for index in range(2):
             env.add_abort(tag=0x100 + index)
         await env.step(3)
+    elif flush == "far_down":
+        env.far_down = True
 
     for index in range(64):
         env.add_completion(4 * rng.randrange(0, 32), [], no_stamp=True, status=4, tag=index,
@@ -1023,7 +1025,8 @@ async def test_bridge_aborts_beside_posted(dut, flush):
     span = last_abort - abort_ends[0]
     dut._log.info("flush %s: %d aborts over %d cycles, %d writes ended before the last",
                   flush, len(abort_ends), span, posted_before)
-    if flush:
+    env.far_down = False
+    if flush != "none":
         # One write may already be under way when the first abort is seen
         assert posted_before <= 1, f"{posted_before} writes went ahead of the aborts"
         assert span <= 64 + 8, f"64 aborts took {span} cycles"

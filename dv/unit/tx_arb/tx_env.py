@@ -107,6 +107,7 @@ class Env:
         self.ready_prob = 1.0
         self.in_reset = False
         self.down = False
+        self.far_down = False
         self.link_up = True
         self.limits = {"ph": 0, "pd": 0, "nph": 0, "npd": 0, "cplh": 0, "cpld": 0}
         self.inf = {key: True for key in self.limits}
@@ -267,6 +268,7 @@ class Env:
         # link_up falls and holds it while the test keeps the side down
         self.err_down = self.down and (self.err_down_before or not self.link_up_before)
         dut.err_tx_down.value = int(self.err_down)
+        dut.err_tx_far_down.value = int(self.far_down)
         dut.oq_tx_seq_count.value = self.enqueued
         dut.oq_tx_seq_next.value = self.enqueued + 1
         dut.oq_tx_seq_after.value = self.enqueued + 2

@@ -8,6 +8,7 @@ module edy_tx_sched_formal
     input logic clk,
 
     input logic                 err_down,
+    input logic                 far_down,
     input seq_t                 seq_next,
     input logic                 pack_room,
     input logic     [      2:0] max_payload,
@@ -168,6 +169,7 @@ module edy_tx_sched_formal
       .clk                        (clk),
       .rst_n                      (rst_n),
       .err_sched_down             (err_down),
+      .err_sched_far_down         (far_down),
       .oq_sched_seq_next          (seq_next),
       .oq_sched_seq_after         (seq_after),
       .pack_sched_room            (pack_room),
