@@ -270,7 +270,8 @@ rows.
 The completions of the atomic engine wait in two flop entries in the rewriter, so
 the ready toward the engine comes from a flop, and they take the piece stage when the
 tracker has no command for it, or every other time when both wait. Entries that wait
-while the requester is down are dropped, as the engine drops its own.
+while the requester is down are dropped, as the engine drops its own (see Ending a read
+early).
 
 The piece of an engine read is handed over like any other, but the rewriter sends its
 row to the atomic engine and makes no completion. That row never enters the row queue,
@@ -337,6 +338,27 @@ went down come to us, or to the atomic engine, with ``orphan`` set in their
 (see the lock stage description). An orphaned piece still finishes or times out,
 but nothing is sent to the requester. The data of an orphaned engine read still
 goes to the engine, which sends the atomic's write.
+
+The tracker turns its own orphaned pieces into drops while the side is down, but the
+rewriter may already hold some of them, and the egress drops what it is handed only
+while the side is down. The rewriter therefore cleans up its own state as well:
+
+* every command in its buffer during a down cycle is marked, and a marked command
+  (except engine data) is discarded when it reaches the piece stage;
+* the piece being rewritten when the side goes down is discarded from then on;
+* the abort buffer, its output and the engine's completion buffer are emptied while
+  the side is down, and nothing is pushed into them then.
+
+A discarded piece pushes no more headers, but its rows are still read at the usual
+pace and it is reported as read, so the tracker frees its tag exactly as before. Only
+the rows that belong to headers already queued enter the row queue, since the egress
+drains those with their headers. Rows read ahead of their headers before the discard
+started are already in the row queue, behind every row that a header owns, and they
+are trimmed from its tail a cycle later. For example, a 512-byte piece with Max_Payload_Size
+256 that has pushed its first header and read five rows when the side goes down keeps
+rows 0 to 3, has row 4 trimmed and reads rows 5 to 7 without queueing them. This is
+what keeps the rule for a drop of any length, including one shorter than the time
+the buffers take to drain.
 
 Far side down. While ``err_trk_cpl_down`` is high every outstanding piece ends
 with Completer Abort, the pieces not yet taken by the egress are withdrawn,

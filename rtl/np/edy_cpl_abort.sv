@@ -13,6 +13,7 @@ module edy_cpl_abort
     /* verilator lint_on UNUSEDSIGNAL */
     output logic            rw_trk_abort_ready,
 
+    input logic        err_rw_req_down,
     input logic [15:0] cfg_rw_bdf,
     input seq_t        oqy_rw_seq_count,
 
@@ -22,7 +23,9 @@ module edy_cpl_abort
 );
 
   // The headers are built as the pair arrives, as the rewriter's other ends are, and the
-  // pair then waits in two flop entries, so the ready toward the tracker is a flop
+  // pair then waits in two flop entries, so the ready toward the tracker is a flop.
+  // Aborts of a requester that went down are never sent, even once it is up again, so
+  // the entries and the output are emptied while it is down and nothing is pushed then.
   typedef struct packed {
     logic     [1:0] valid;
     cpl_out_t [1:0] hdr;
@@ -66,18 +69,24 @@ module edy_cpl_abort
   ) u_buf (
       .clk      (clk),
       .rst_n    (rst_n),
-      .buf_clear(1'b0),
-      .buf_push ((trk_rw_abort_valid != '0) && buf_room),
+      .buf_clear(err_rw_req_down),
+      .buf_mark (1'b0),
+      .buf_push ((trk_rw_abort_valid != '0) && buf_room && !err_rw_req_down),
       .buf_wdata({trk_rw_abort_valid, abort_hdr}),
       .buf_room (buf_room),
       .buf_pop  (buf_pop),
       .buf_valid(buf_valid),
-      .buf_head (buf_head)
+      .buf_head (buf_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .buf_head_marked()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // The pair moves on together, and a lone odd abort moves to entry 0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rw_tx_abort_valid <= '0;
+    end else if (err_rw_req_down) begin
       rw_tx_abort_valid <= '0;
     end else if (out_room) begin
       rw_tx_abort_valid <= buf_valid ? {&buf_head.valid, |buf_head.valid} : 2'b00;

@@ -226,6 +226,13 @@ module edy_cpl_rewrite
   logic                               piece_hdr_done_q;
   logic                               piece_rows_done_q;
   logic                               piece_tail_done_q;
+  logic                               piece_discard_q;
+  logic                               piece_discard_new_q;
+  logic                               load_discard;
+  logic     [         SLOT_ROW_W:0]   rows_covered;
+  logic     [        ROW_COUNT_W-1:0] rows_ahead;
+  logic     [        ROW_COUNT_W-1:0] row_trim_q;
+  logic                               row_keep;
 
   logic                               cmd_accept;
   rw_cmd_t                            engine_cmd;
@@ -272,12 +279,15 @@ module edy_cpl_rewrite
   // Command buffer. Pieces and ends from the tracker wait in two flop entries, so the
   // ready toward the tracker is a flop and the piece stage reads only our own flops. A
   // drop needs nothing from us and is taken without an entry. The tracker keeps the tag
-  // of every forwarded piece here until we report its rows read, in order.
+  // of every forwarded piece here until we report its rows read, in order. The tracker
+  // turns its own pieces into drops while the requester is down, but not the ones it
+  // already gave us, so every entry held in a down cycle is marked and later discarded.
   logic          cmd_buf_valid;
   logic          cmd_buf_room_q;
   logic          cmd_push;
   logic          cmd_valid;
   rw_cmd_t       cmd;
+  logic          cmd_orphan;
   logic          rows_read_q;
 
   // Engine completions wait in two flop entries in the same way
@@ -296,12 +306,14 @@ module edy_cpl_rewrite
       .clk      (clk),
       .rst_n    (rst_n),
       .buf_clear(1'b0),
+      .buf_mark (err_rw_req_down),
       .buf_push (cmd_push),
       .buf_wdata(trk_rw_cmd),
       .buf_room (cmd_buf_room_q),
       .buf_pop  (cmd_accept),
       .buf_valid(cmd_buf_valid),
-      .buf_head (cmd)
+      .buf_head (cmd),
+      .buf_head_marked(cmd_orphan)
   );
 
   assign rw_trk_cmd_ready = cmd_buf_room_q;
@@ -337,12 +349,16 @@ module edy_cpl_rewrite
       .clk      (clk),
       .rst_n    (rst_n),
       .buf_clear(err_rw_req_down),
+      .buf_mark (1'b0),
       .buf_push (engine_push),
       .buf_wdata(atm_rw_cpl),
       .buf_room (engine_buf_room_q),
       .buf_pop  (engine_load),
       .buf_valid(engine_buf_valid),
-      .buf_head (engine_cpl)
+      .buf_head (engine_cpl),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .buf_head_marked()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   assign rw_atm_cpl_ready = engine_buf_room_q;
@@ -460,11 +476,40 @@ module edy_cpl_rewrite
     end
   end
 
+  // Orphaned pieces
+  // A piece of a requester that went down sends no more headers, even after the side is
+  // up again. Its rows are still read, so the tracker frees the tag as usual, but only
+  // the rows of headers already queued go on to the egress, which drains them with their
+  // headers. Chunks end on 64-byte lines, so the rows below the position reached are
+  // exactly those of queued headers. Engine data is never discarded, because the engine
+  // must still perform the atomic's write.
+  assign load_discard = (cmd_orphan || err_rw_req_down) &&
+                        !(cmd.rec.engine && cmd.action == ACT_FORWARD);
+
+  assign rows_covered = (piece_pos_q == BYTE_POS_W'(piece_q.rec.start_addr)) ? '0 :
+                        (SLOT_ROW_W + 1)'(((piece_pos_q + BYTE_POS_W'(63)) >> 6) -
+                                          BYTE_POS_W'(piece_q.rec.start_addr[6]));
+  assign row_keep = !piece_discard_q || ({1'b0, piece_row_q} < rows_covered);
+
+  // Rows read ahead of the headers before the discard started are already queued, at
+  // the tail behind every row that a header owns. They are trimmed a cycle after the
+  // discard starts, once the last of them has left the read pipe.
+  assign rows_ahead = ({1'b0, piece_row_q} > rows_covered) ?
+                      ROW_COUNT_W'({1'b0, piece_row_q} - rows_covered) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_trim_q <= '0;
+    end else begin
+      row_trim_q <= piece_discard_new_q ? rows_ahead : '0;
+    end
+  end
+
   // Header and row steps of this cycle
   always_comb begin
     hdr_push = 1'b0;
     row_read = 1'b0;
-    if (piece_valid_q && !hdr_full) begin
+    if (piece_valid_q && !hdr_full && !piece_discard_q) begin
       if (piece_q.action == ACT_END) begin
         hdr_push = 1'b1;
       end else if (!piece_hdr_done_q || (piece_q.abort_tail && !piece_tail_done_q)) begin
@@ -481,7 +526,10 @@ module edy_cpl_rewrite
   end
 
   always_comb begin
-    if (piece_q.action == ACT_END) begin
+    if (piece_discard_q) begin
+      piece_done = (piece_q.action == ACT_END) || piece_rows_done_q ||
+                   (row_read && piece_row_q == piece_last_row);
+    end else if (piece_q.action == ACT_END) begin
       piece_done = hdr_push;
     end else begin
       piece_done = (piece_hdr_done_q || (hdr_push && chunk_last && !piece_q.abort_tail)) &&
@@ -532,8 +580,11 @@ module edy_cpl_rewrite
       piece_hdr_done_q  <= 1'b0;
       piece_rows_done_q <= 1'b0;
       piece_tail_done_q <= 1'b0;
+      piece_discard_q   <= 1'b0;
+      piece_discard_new_q <= 1'b0;
     end else begin
-      piece_first_q <= cmd_load;
+      piece_first_q       <= cmd_load;
+      piece_discard_new_q <= 1'b0;
       if (cmd_load) begin
         piece_valid_q     <= 1'b1;
         piece_q           <= cmd;
@@ -544,6 +595,7 @@ module edy_cpl_rewrite
         piece_hdr_done_q  <= cmd.rec.engine && (cmd.action == ACT_FORWARD);
         piece_rows_done_q <= (cmd.action != ACT_FORWARD);
         piece_tail_done_q <= 1'b0;
+        piece_discard_q   <= load_discard;
       end else if (engine_load) begin
         piece_valid_q     <= 1'b1;
         piece_q           <= engine_cmd;
@@ -554,9 +606,14 @@ module edy_cpl_rewrite
         piece_hdr_done_q  <= 1'b0;
         piece_rows_done_q <= (engine_cmd.action != ACT_FORWARD);
         piece_tail_done_q <= 1'b0;
+        piece_discard_q   <= 1'b0;
       end else if (piece_done) begin
         piece_valid_q <= 1'b0;
       end else if (piece_valid_q) begin
+        if (err_rw_req_down && !piece_to_engine_q && !piece_discard_q) begin
+          piece_discard_q     <= 1'b1;
+          piece_discard_new_q <= 1'b1;
+        end
         if (hdr_push) begin
           if (piece_hdr_done_q) begin
             piece_tail_done_q <= 1'b1;
@@ -614,6 +671,8 @@ module edy_cpl_rewrite
       .piece_last_row   (piece_last_row),
       .read_engine_row_q(read_engine_row_q),
       .row_read         (row_read),
+      .row_keep         (row_keep),
+      .row_trim         (row_trim_q),
       .read_bank        (read_bank),
       .read_valid_q     (read_valid_q),
       .rw_tx_row_valid  (rw_tx_row_valid),
@@ -641,6 +700,7 @@ module edy_cpl_rewrite
       .fifo_push      (hdr_push),
       .fifo_wdata     (hdr_wdata),
       .fifo_pop       ({1'b0, tx_rw_cpl_ready}),
+      .fifo_trim      ('0),
       .fifo_head_valid(hdr_head_valid),
       .fifo_head      (hdr_head),
       .fifo_count     (hdr_count),
@@ -666,6 +726,7 @@ module edy_cpl_rewrite
       .trk_rw_abort_valid(trk_rw_abort_valid),
       .trk_rw_abort      (trk_rw_abort),
       .rw_trk_abort_ready(rw_trk_abort_ready),
+      .err_rw_req_down   (err_rw_req_down),
       .cfg_rw_bdf        (cfg_rw_req.bdf),
       .oqy_rw_seq_count  (oqy_rw_seq_count),
       .rw_tx_abort_valid (rw_tx_abort_valid),

@@ -41,9 +41,11 @@ module edy_cpl_rows
     input logic [SLOT_ROW_W-1:0] piece_last_row,
     input row_t                  read_engine_row_q,
 
-    input  logic       row_read,
-    input  logic [1:0] read_bank,
-    output logic       read_valid_q,
+    input  logic                   row_read,
+    input  logic                   row_keep,
+    input  logic [ROW_COUNT_W-1:0] row_trim,
+    input  logic [            1:0] read_bank,
+    output logic                   read_valid_q,
 
     output logic [ROWS_PER_SLOT-1:0] rw_tx_row_valid,
     output row_t [ROWS_PER_SLOT-1:0] rw_tx_row,
@@ -66,6 +68,7 @@ module edy_cpl_rows
   rw_frag_t                  tail_frag_rdata;
   logic                      read_engine_q;
   logic                      read_to_engine_q;
+  logic                      read_keep_q;
   logic     [LOCK_IDX_W-1:0] read_lock_idx_q;
   logic                      read_poisoned_q;
   logic     [           1:0] read_bank_q;
@@ -141,6 +144,7 @@ module edy_cpl_rows
       read_valid_q     <= 1'b0;
       read_engine_q    <= 1'b0;
       read_to_engine_q <= 1'b0;
+      read_keep_q      <= 1'b0;
       read_lock_idx_q  <= '0;
       read_poisoned_q  <= 1'b0;
       read_bank_q      <= '0;
@@ -153,6 +157,7 @@ module edy_cpl_rows
       if (row_read) begin
         read_engine_q    <= piece_engine_q;
         read_to_engine_q <= piece_to_engine_q;
+        read_keep_q      <= row_keep;
         read_lock_idx_q  <= piece_lock_idx;
         read_poisoned_q  <= piece_poisoned;
         read_bank_q      <= read_bank;
@@ -194,9 +199,10 @@ module edy_cpl_rows
   ) u_row_fifo (
       .clk            (clk),
       .rst_n          (rst_n),
-      .fifo_push      (read_valid_q && !read_to_engine_q),
+      .fifo_push      (read_valid_q && !read_to_engine_q && read_keep_q),
       .fifo_wdata     (row_out),
       .fifo_pop       (tx_rw_row_pop & rw_tx_row_valid),
+      .fifo_trim      (row_trim),
       .fifo_head_valid(rw_tx_row_valid),
       .fifo_head      (rw_tx_row),
       .fifo_count     (row_count),

@@ -9,6 +9,7 @@ module edy_np_shift_fifo #(
     input  logic                          fifo_push,
     input  logic [  WIDTH-1:0]            fifo_wdata,
     input  logic [        1:0]            fifo_pop,
+    input  logic [COUNT_W-1:0]            fifo_trim,
     output logic [        1:0]            fifo_head_valid,
     output logic [        1:0][WIDTH-1:0] fifo_head,
     output logic [COUNT_W-1:0]            fifo_count,
@@ -24,9 +25,10 @@ module edy_np_shift_fifo #(
     $error("edy_np_shift_fifo needs a DEPTH of at least 2");
   end
 
-  // A pop of entry 1 comes only with entry 0, and only valid entries are popped
+  // A pop of entry 1 comes only with entry 0, and only valid entries are popped. A trim
+  // removes entries from the tail, which must be neither popped nor pushed in its cycle.
   assign pop_count = 2'(fifo_pop[0] && valid_q[0]) + 2'(fifo_pop[1] && fifo_pop[0] && valid_q[1]);
-  assign kept            = fifo_count - COUNT_W'(pop_count);
+  assign kept            = fifo_count - COUNT_W'(pop_count) - fifo_trim;
   assign fifo_count_next = kept + COUNT_W'(fifo_push);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -106,6 +106,8 @@ class Bench:
         # The egress's pop counts as a ready: it may be high with no row there
         self.row_pop_ready = False
         self.abort_ready_prob = 1.0
+        # Like the egress, drop what the rewriter hands over while the requester is down
+        self.discard_while_down = False
         self.idle_prob = 0.0
         self.check_pieces = True
 
@@ -403,14 +405,15 @@ class Bench:
             if hdr["fmt"] == FMT_3DW_DATA:
                 length = hdr["length"] or 1024
                 rows = ((hdr["addr"] & 0x3C) + 4 * length + 63) // 64
-            self.hdr_queue.append(dict(cpl=cpl, rows_left=rows, rows=[]))
+            discard = self.discard_while_down and self.req_down
+            self.hdr_queue.append(dict(cpl=cpl, rows_left=rows, rows=[], discard=discard))
         abort_valid = int(dut.rw_tx_abort_valid.value)
         if abort_valid and int(dut.tx_rw_abort_ready.value):
             if abort_valid == 2:
                 self.errors.append(f"cycle {self.cycle}: abort entry 1 valid without entry 0")
             aborts = unpack_array(CPL_OUT, int(dut.rw_tx_abort.value), 2)
             for k in range(2):
-                if abort_valid >> k & 1:
+                if abort_valid >> k & 1 and not (self.discard_while_down and self.req_down):
                     cpl = aborts[k]
                     if cpl["hdr"]["fmt"] != FMT_3DW_NODATA or not cpl["no_stamp"]:
                         self.errors.append(f"cycle {self.cycle}: abort path carried {cpl['hdr']}")
@@ -428,6 +431,8 @@ class Bench:
                         break
         while self.hdr_queue and self.hdr_queue[0]["rows_left"] == 0:
             item = self.hdr_queue.popleft()
+            if item.get("discard"):
+                continue
             cpl = item["cpl"]
             hdr = cpl["hdr"]
             payload = b""

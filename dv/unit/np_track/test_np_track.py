@@ -539,6 +539,72 @@ async def test_requester_down_at_command(dut):
     bench.finish()
 
 
+@np_test
+async def test_requester_down_buffered_commands(dut):
+    """The requester drops for four cycles while the rewriter holds two buffered commands, a piece
+    whose rows were read ahead of its headers and an engine completion, all behind an egress that
+    takes no completions. None
+    of those requests is answered once the side is up again, the atomic's write is still made,
+    every tag is freed and reads sent afterwards complete normally."""
+    bench = AtomicBench(dut, seed=83, n_tag=N_TAG)
+    await bench.reset()
+    bench.discard_while_down = True
+    bench.cpl_ready_prob = 0.0
+    # The swap's write leaves late, so its completion comes after the reads filled the rewriter
+    bench.write_delay = (150, 150)
+    bench.ordered = False
+    rw = dut.u_rw
+
+    address = 0x8900_0000 + 16
+    swap = bench.add_atomic(address, KIND_SWAP, bench.rng.randbytes(8), False, win=4)
+    await bench.run(30)
+    # Four reads answered with UR fill the header queue with ends, so the rows of the next
+    # read are read ahead of its headers
+    for index in range(4):
+        bench.far_answer[0x7800_0000 + index * 4096] = CPL_UR
+    orphans = [bench.add_read(0x7800_0000 + index * 4096, 4, win=4, expect_nothing=True)
+               for index in range(4)]
+    orphans += [bench.add_read(0x7900_0000 + index * 4096, 256, win=4, expect_nothing=True)
+                for index in range(8)]
+
+    def held():
+        return int(rw.u_cmd_buf.valid_q.value) == 3 and int(rw.u_engine_buf.valid_q.value) & 1 and \
+            int(rw.piece_valid_q.value)
+    assert await bench.run_until(held, 2000), "the rewriter never held two commands and an engine completion"
+    bench.checks[swap].expect_nothing = True
+
+    # The egress takes and drops whatever is offered while the side is down
+    bench.req_down = 1
+    bench.cpl_ready_prob = 1.0
+    trimmed = 0
+    for cycle in range(8):
+        if cycle == 4:
+            bench.req_down = 0
+            up_cycle = bench.cycle
+        await bench.step()
+        trimmed += int(rw.row_trim_q.value)
+    dut._log.info("%d rows read ahead of their headers were trimmed", trimmed)
+    assert trimmed, "no rows were read ahead of their headers at the drop"
+    await bench.run(392)
+
+    fresh = [bench.add_read(0x7A00_0000 + index * 4096, len_dw, win=4) for index, len_dw in enumerate((16, 200, 1))]
+    assert await bench.run_until(lambda: all(bench.checks[ident].done for ident in fresh), 3000), \
+        "reads after the drop did not finish"
+    await bench.run(100)
+
+    late = [(cycle, ident) for cycle, ident, _ in bench.cpl_log if ident in orphans and cycle > up_cycle]
+    assert not late, f"completions of orphaned reads after the drop: {late[:4]}"
+    assert not bench.atomic(swap)["done"], f"orphaned swap answered in cycle {bench.atomic(swap)['cycle']}"
+    assert any(entry[0] == "write" and entry[1] == address for entry in bench.executed), \
+        "orphaned swap never wrote"
+    count = await bench.read_register(REG_WIN_BASE + 4 * REG_WIN_STRIDE + WIN_OFS_INFLIGHT)
+    assert count == 0, f"in-flight count of window 4 is {count}"
+    errors = [error for error in bench.errors if "unknown request" not in error]
+    unknown = [error for error in bench.errors if "unknown request" in error]
+    assert not unknown, f"completions toward the requester for orphaned requests: {unknown[:4]}"
+    assert not errors, "\n".join(errors[:8])
+
+
 async def full_table_far_down(dut, bound):
     """Fill the tag table toward a side that goes down; return the cycles to the last abort."""
     bench = Bench(dut, seed=47, n_tag=N_TAG)
