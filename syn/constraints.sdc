@@ -75,7 +75,7 @@ interface leaves {err_regs_rdata} {err_regs_rdata}
 interface leaves {trk_regs_rdata} {trk_regs_rdata}
 
 # Error unit
-interface leaves {err_down} {err_rw_req_down err_xl_far_down err_oq_far_down err_tx_down err_lcq_down err_trk_req_down err_trk_cpl_down err_lck_far_down err_lck_req_down err_atm_req_down err_atm_cpl_down err_db_down err_regs_down}
+interface leaves {err_down} {err_rw_req_down err_xl_far_down err_oq_far_down err_tx_down err_tx_far_down err_lcq_down err_trk_req_down err_trk_cpl_down err_lck_far_down err_lck_req_down err_atm_req_down err_atm_cpl_down err_db_down err_regs_down}
 interface leaves {err_msix_req} {err_db_msix_req}
 interface leaves {oq_err_flush_done} {oq_err_flush_done}
 interface leaves {lcq_err_flush_done} {lcq_err_flush_done}
