@@ -90,7 +90,7 @@ interface 35 {atm_oq_seq_take} {atm_oq_seq_take}
 
 # Crossing posted
 interface leaves {oq_tx_post_hdr} {oq_tx_post_hdr}
-interface 30 {oq_tx_post_valid} {oq_tx_post_valid}
+interface 35 {oq_tx_post_valid} {oq_tx_post_valid}
 interface enters {oq_tx_row oq_tx_row_last} {oq_tx_row oq_tx_row_last}
 interface 70 {oq_tx_row_valid} {oq_tx_row_valid}
 interface enters {oq_tx_row_tlp_done oq_tx_row_tlp_bad oq_tx_row_next_bad} {oq_tx_row_tlp_done oq_tx_row_tlp_bad oq_tx_row_next_bad}
