@@ -92,7 +92,7 @@ interface 35 {atm_oq_seq_take} {atm_oq_seq_take}
 interface leaves {oq_tx_post_hdr} {oq_tx_post_hdr}
 interface 35 {oq_tx_post_valid} {oq_tx_post_valid}
 interface enters {oq_tx_row oq_tx_row_last} {oq_tx_row oq_tx_row_last}
-interface 70 {oq_tx_row_valid} {oq_tx_row_valid}
+interface 65 {oq_tx_row_valid} {oq_tx_row_valid}
 interface enters {oq_tx_row_tlp_done oq_tx_row_tlp_bad oq_tx_row_next_bad} {oq_tx_row_tlp_done oq_tx_row_tlp_bad oq_tx_row_next_bad}
 interface leaves {tx_oq_post_ready tx_oq_row_pop} {tx_oq_post_ready tx_oq_row_pop}
 
@@ -131,7 +131,7 @@ interface 15 {sync_lcq_ready} {sync_lcq_ready}
 interface leaves {sync_lcq_rd_row sync_lcq_rd_valid} {sync_lcq_rd_row sync_lcq_rd_valid}
 interface 40 {lcq_tx_cpl lcq_tx_cpl_valid} {lcq_tx_cpl lcq_tx_cpl_valid}
 interface enters {lcq_tx_row} {lcq_tx_row}
-interface 70 {lcq_tx_row_valid} {lcq_tx_row_valid}
+interface 65 {lcq_tx_row_valid} {lcq_tx_row_valid}
 interface leaves {tx_lcq_cpl_ready tx_lcq_row_pop} {tx_lcq_cpl_ready tx_lcq_row_pop}
 interface leaves {tx_lcq_idle} {tx_lcq_idle}
 
