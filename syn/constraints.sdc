@@ -139,7 +139,7 @@ interface leaves {tx_lcq_idle} {tx_lcq_idle}
 interface leaves {tx_posted_sent} {tx_atm_posted_sent tx_trk_posted_sent tx_db_posted_sent}
 interface 40 {trk_tx_np trk_tx_np_valid} {trk_tx_np trk_tx_np_valid}
 interface leaves {tx_trk_np_ready} {tx_trk_np_ready}
-interface 30 {atm_tx_post_valid} {atm_tx_post_valid}
+interface 35 {atm_tx_post_valid} {atm_tx_post_valid}
 interface 35 {atm_tx_post_hdr} {atm_tx_post_hdr}
 interface leaves {atm_tx_post_row} {atm_tx_post_row}
 interface leaves {tx_atm_post_ready} {tx_atm_post_ready}
