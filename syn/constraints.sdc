@@ -90,9 +90,9 @@ interface 35 {atm_oq_seq_take} {atm_oq_seq_take}
 
 # Crossing posted
 interface leaves {oq_tx_post_hdr} {oq_tx_post_hdr}
-interface 30 {oq_tx_post_valid} {oq_tx_post_valid}
+interface 35 {oq_tx_post_valid} {oq_tx_post_valid}
 interface enters {oq_tx_row oq_tx_row_last} {oq_tx_row oq_tx_row_last}
-interface 70 {oq_tx_row_valid} {oq_tx_row_valid}
+interface 65 {oq_tx_row_valid} {oq_tx_row_valid}
 interface enters {oq_tx_row_tlp_done oq_tx_row_tlp_bad oq_tx_row_next_bad} {oq_tx_row_tlp_done oq_tx_row_tlp_bad oq_tx_row_next_bad}
 interface leaves {tx_oq_post_ready tx_oq_row_pop} {tx_oq_post_ready tx_oq_row_pop}
 
@@ -131,16 +131,16 @@ interface 15 {sync_lcq_ready} {sync_lcq_ready}
 interface leaves {sync_lcq_rd_row sync_lcq_rd_valid} {sync_lcq_rd_row sync_lcq_rd_valid}
 interface 40 {lcq_tx_cpl lcq_tx_cpl_valid} {lcq_tx_cpl lcq_tx_cpl_valid}
 interface enters {lcq_tx_row} {lcq_tx_row}
-interface 70 {lcq_tx_row_valid} {lcq_tx_row_valid}
+interface 65 {lcq_tx_row_valid} {lcq_tx_row_valid}
 interface leaves {tx_lcq_cpl_ready tx_lcq_row_pop} {tx_lcq_cpl_ready tx_lcq_row_pop}
 interface leaves {tx_lcq_idle} {tx_lcq_idle}
 
 # Egress
 interface leaves {tx_posted_sent} {tx_atm_posted_sent tx_trk_posted_sent tx_db_posted_sent}
-interface 35 {trk_tx_np trk_tx_np_valid} {trk_tx_np trk_tx_np_valid}
+interface 40 {trk_tx_np trk_tx_np_valid} {trk_tx_np trk_tx_np_valid}
 interface leaves {tx_trk_np_ready} {tx_trk_np_ready}
-interface 30 {atm_tx_post_valid} {atm_tx_post_valid}
-interface 30 {atm_tx_post_hdr} {atm_tx_post_hdr}
+interface 35 {atm_tx_post_valid} {atm_tx_post_valid}
+interface 35 {atm_tx_post_hdr} {atm_tx_post_hdr}
 interface leaves {atm_tx_post_row} {atm_tx_post_row}
 interface leaves {tx_atm_post_ready} {tx_atm_post_ready}
 interface leaves {rw_tx_cpl rw_tx_cpl_valid} {rw_tx_cpl rw_tx_cpl_valid}
