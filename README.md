@@ -51,7 +51,10 @@ and the testbench in `doc/testbench.rst`.
 - Egress per side: two TLPs per beat with one rotator each, two of one class
   where the first ends in segment 0, a start in every beat within the credits,
   posted writes in sequence order, modular credit checks, max-payload
-  splitting, nullify of a cut-through write that proves bad.
+  splitting, nullify of a cut-through write that proves bad, readies and row
+  pops toward every source from registers, with a four-row fetch buffer per
+  row source, and the far side's aborts ahead of posted writes during its
+  flush.
 - Read path per direction: tag allocation (32 to 512, 10-bit tags), splitting,
   completion checks on both lanes, reassembly buffer, completion rewriting and
   resplitting, completion timeout from 1 us to 65 ms, tag quarantine, orphaned
@@ -77,6 +80,10 @@ and the testbench in `doc/testbench.rst`.
   overtakes the writes before its ring, the error vector.
 - Register file on BAR0 of both sides, error status, mask, first-error header
   log and a counter per error type.
+- Timing between units: every signal between two units, and between the
+  request path's sub-units, has a budget in `syn/constraints.sdc`, as a signal
+  that leaves a flop, one that enters a flop, or a stated split of the period
+  (`syn/README.rst`, "Port budgets").
 
 ## Build and test
 
@@ -100,7 +107,7 @@ every test with its verdict and first failure message.
 | `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the active rows of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
 | `make formal` | the SymbiYosys proofs of the lock stage, the egress, translation and the tracker at small sizes (`doc/units/formal.rst`) |
-| `make coverage` | the top-level suite again with line and branch coverage, checked against 90% of the RTL's lines and branches and the cover point goals of the test plan |
+| `make coverage` | line and branch coverage of the top-level suite, checked against 90% of the RTL's lines and branches and the cover point goals of the test plan (with `COVERAGE_REUSE=1` on the data of the last `make test`) |
 | `make -C dv targets` | the throughput, latency and rate measurements |
 | `make -C dv params-ends` | the tests of `ENDS_TESTS` in `dv/Makefile` at both ends of every parameter range |
 | `make model` | the Murphi models of the ordering protocol (outside CI) |
@@ -110,29 +117,30 @@ every test with its verdict and first failure message.
 | `make netlist-reset-x` | the same netlist from unknown flops and RAMs: every control output known after reset and through a first transfer (outside CI) |
 
 `.ci/run` installs what the flow needs and runs `make lint`, `make test`,
-`make elab`, `make mutants`, `make formal` and `make coverage` side by side,
-each with a share of the cores, and prints the log of each step once all have
-ended. Inside `make test` the targets run side by side too, the top-level
-modules are simulated four at a time, and the two parameter ends are built at
-the same time. The run therefore takes about as long as its longest step.
+`make elab`, `make mutants` and `make formal` side by side, and prints the log
+of each step once all have ended. The top-level regression of `make test`
+runs on the coverage build, so `make coverage COVERAGE_REUSE=1` only checks
+the data of that run, and starts as soon as the suite has ended. The
+top-level suite and the formal proofs run at normal priority and the other
+work at a lower one, so that the longest chains get the cores first. The
+top-level modules are simulated four at a time, longest first, and the two
+parameter ends are built at the same time.
 
-The steps of the last `.ci/run`, in a fresh clone with an empty HOME on an
-8-core machine that other jobs were loading at its start, took the times
-below, and the whole run took 34 minutes, set by `make coverage`. In that run
-`make coverage` failed, because `test_atomics_link_bounce` fails in its body
-and wrote no cover data, so the coverage check could not run for its module.
-The testbench now writes a module's cover data also when a test fails in its
-body, and `make coverage` was run again alone on the same clone (see
-Measured results). The run of `.ci/run` on the final commit was not repeated.
+The last `.ci/run`, in a fresh clone of this release's RTL with an empty HOME
+on an 8-core machine, took 26 minutes. Layouts and other simulations were
+using most of the cores for the whole run, so the steps below ran slower
+than they would alone. The commits after that run change only documents, the
+layout notes and the port budgets of `syn/constraints.sdc`, which no CI step
+reads.
 
 | Step | Time |
 |---|---|
-| `make lint` | 436 s |
-| `make test` | 1,348 s |
-| `make elab` | 24 s |
-| `make mutants` | 702 s |
-| `make formal` | 1,174 s |
-| `make coverage` | 2,011 s, failed as above |
+| `make lint` | 1,314 s, at low priority |
+| `make test` | 1,540 s, of which the top-level suite took 1,539 s |
+| `make elab` | 129 s |
+| `make mutants` | 790 s |
+| `make formal` | 1,347 s, the longest proof 656 s |
+| `make coverage` | 5 s, on the data of the top-level suite |
 
 The testbench is cocotb 2.1 with pyuvm and cocotb-coverage. Two cocotbext-pcie
 root complexes enumerate the bridge and hold host memory, and a Python
@@ -153,88 +161,71 @@ refused.
 | 64-byte posted writes both ways on finite posted credits, 20,000 cycles | at least 95% of offered beats | 100.0% A to B, 100.0% B to A | `make -C dv targets` |
 | posted-write header latency, translation hit | at most 12 cycles | 11 for a write starting in segment 0, 12 for one starting in segment 1, aligned and unaligned | `make -C dv targets` |
 | hot address: 1024 64-bit FetchAdds to one BAR4 word | one per two cycles or better, distinct values, exact sum | 1.999 cycles each, values distinct, sum exact | `make -C dv test TESTS=test_sync_mem TESTCASE=test_sync_hot_address` |
-| link-down containment, full tag table | within 400 cycles | 96 cycles at 32 tags, 208 at 256, 336 at 512 (64 queued reads and a posted backlog); 181 cycles with every tag, lock entry and side-queue slot in use | `make test` (`test_link_down_full_tags` at the default and both ends, `test_atomic_containment_full_tables`) |
+| link-down containment, full tag table | within 400 cycles | 96 cycles at 32 tags, 208 at 256, 336 at 512 (64 queued reads and a posted backlog) | `make test` (`test_link_down_full_tags` at the default and both ends) |
+| link-down containment, every tag, lock entry and side-queue slot in use | within 400 cycles | 69 cycles at the small end (32 tags, 8 lock entries), 181 at the default, 309 at the large end (512 tags, 64 lock entries) | `make test` (`test_atomic_containment_full_tables` at the default and both ends) |
+| link-down containment, every lock entry held by an emulated FetchAdd, alone and behind a posted backlog of the other host | within 400 cycles | 69 and 72 cycles at the small end, 201 and 204 at the default, 362 and 365 at the large end | `make test` (`test_atomic_containment_pending_writes` and `..._backlog` at the default and both ends) |
 | 64-byte reads through a window, 10,000 cycles | not specified | 0.666 completions per cycle, the TX line rate of 64-byte completions | `make -C dv targets` |
 | one-dword register reads back to back, 10,000 cycles | not specified | 0.857 completions per cycle | `make -C dv targets` |
-| line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 98.4% (5,223 of 5,310 lines) | `make coverage` |
-| branch coverage of the same files | at least 90% | 98.7% (4,131 of 4,184 branches) | `make coverage` |
+| line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 98.4% (5,697 of 5,787 lines) | `make coverage` |
+| branch coverage of the same files | at least 90% | 98.6% (4,654 of 4,719 branches) | `make coverage` |
 | cover points named in the test plan | every bin with a goal hit | 23 points, every bin with a goal hit | `make coverage` |
 
 ### Synthesis
 
-Synthesis of the default build (`make synth`, ASAP7 slow corner, 1.876 ns
-clock, `syn/constraints.sdc`) gives 1,185,537 cells, of which 283,763 are
-registers, and 144 RAM macros. Its worst setup slack with ideal clocks and
-before any repair is -525 ps, and synthesis estimates that the layout (wires,
-clock tree, port buffers) meets the clock with 65 ps to spare. The run, with
-four threads, took 18 minutes and 8.9 GB of memory. It was made after the side
-queue, the atomic engine's entries and the lookup table's resets had changed,
-but before the atomic engine's completion queue moved into RAM, which takes
-about 7,500 more registers out of each request path. The table compares it
-by unit with the run before those changes, both sides or both request paths
-together. Runs of nearly the same logic differ by 100 to 250 ps in these
-slacks, because the worst paths are unbuffered fan-outs that placement
-repairs.
-
-| Unit | Registers before | Registers now | RAM macros before | RAM macros now | Worst slack now, ideal clocks |
-|---|---|---|---|---|---|
-| request paths (lock stage, tracker, atomic engine, rewriter) | 161,895 | 116,647 | 56 | 64 | -451 ps |
-| ordering queues | 74,238 | 74,809 | 64 | 64 | -265 ps |
-| translation | 34,756 | 35,236 | 0 | 0 | -112 ps |
-| egress | 17,670 | 17,641 | 0 | 0 | -525 ps |
-| local completers | 11,692 | 11,754 | 0 | 0 | -375 ps |
-| ingress parsers | 9,814 | 9,818 | 0 | 0 | -99 ps |
-| synchronization memory | 9,040 | 9,040 | 16 | 16 | -16 ps |
-| error units | 4,476 | 4,474 | 0 | 0 | met |
-| doorbell unit | 3,894 | 3,894 | 0 | 0 | -28 ps |
-| register file | 448 | 444 | 0 | 0 | met |
-
-The worst path of the run lies inside the egress, from its credit take into
-the second packed TLP. Paths that cross units still fail in the whole design:
-from the egress into the local completer (-375 ps), the request path
-(-298 ps) and the ordering queue (-261 ps), from translation into the ordering
-queue (-159 ps), from the register file into translation (-112 ps), and from
-the request path and the ordering queue into the egress (-61 and -47 ps).
+`make synth` of the whole default build was not run again on the current
+RTL. Its last run, before the budgets between units and the registered
+crossings, gave 1,185,537 cells, of which 283,763 are registers, and 144 RAM
+macros, a worst setup slack of -525 ps with ideal clocks before any repair,
+and a layout estimate that met the clock by 65 ps. Its worst paths crossed
+units: from the egress into the local completer (-375 ps), the request path
+(-298 ps) and the ordering queue (-261 ps), from translation into the
+ordering queue (-159 ps) and from the register file into translation
+(-112 ps). Those crossings are now registered or budgeted, and each unit is
+timed against the budgets of its ports (`syn/README.rst`, "Port budgets").
+The egress now holds about 6,100 more registers for its fetch buffers, and
+each request path one more 64 by 256 RAM macro for the atomic engine's
+completion queue.
 
 ### Layout
 
-`make pnr` lays out each unit alone with the stock OpenROAD flow on ASAP7
-(`syn/README.rst`), with the port delays of `syn/constraints.sdc` on every
-port, and proves each routed netlist equal to its RTL. Every unit is laid out
-at the default build, except the request path, which is laid out with 32 tags
-and 8 lock entries at 40% utilization, because at 55% it stopped in global
-routing with congestion. No unit of the table has a router DRC or antenna
-violation, an open net, or a slew or capacitance violation.
+`make pnr` lays out each unit alone on ASAP7, with the port budgets of
+`syn/constraints.sdc`, and proves each routed netlist equal to its RTL. The
+request path is laid out as its four sub-units at the default build (256
+tags, 32 lock entries), and their proofs start from reset. The figures below
+are from `make pnr-unit PNR_TOP=<unit>` on the current RTL (details, the
+constraints of each run and the run times in `syn/README.rst`, "Layouts of
+the integrated RTL"). No unit has a router DRC or antenna violation, an open
+net, or a slew or capacitance violation.
 
-In the layout the port delays now count from the clock's arrival at one of
-the unit's registers at each corner. Before, they referred to a virtual clock
-with one latency for both corners, which took the BC tree's latency and made
-every input miss hold at the WC corner. The ordering queue, the request path
-and the synchronization memory, which missed hold that way, were laid out
-again with the new constraints (`make pnr-unit PNR_TOP=<unit>`). The other
-seven units were not run again, so their figures are from the old
-constraints.
-
-| Unit | Worst setup slack | Worst hold slack | Routed netlist equal to RTL |
+| Unit | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed netlist equal to RTL |
 |---|---|---|---|
-| ingress parser | +717 ps | +12 ps | proved |
-| translation | +295 ps | +10 ps | proved |
-| ordering queue | +209 ps | +9 ps | proved |
-| egress | +34 ps | +13 ps | proved |
-| request path, 32 tags, 8 lock entries | +370 ps | +11 ps | undecided after 3,840 s |
-| local completer | +307 ps | +9 ps | proved |
-| synchronization memory | +228 ps | +10 ps | proved |
-| error unit | +750 ps | +13 ps | proved |
-| doorbell unit | +367 ps | +15 ps | proved |
-| register file | +307 ps | +12 ps | proved |
+| ingress parser | +65.6 / +150.1 | +21.3 / +11.0 | proved |
+| translation | +47.7 / +141.8 | +25.3 / +10.5 | proved |
+| ordering queue | -41.4 / -3.0 | -3.8 / +0.6 | proved |
+| egress | -6.4 / +116.8 | +19.3 / +10.4 | proved |
+| local completer | +89.0 / +165.9 | +18.8 / +11.4 | proved |
+| synchronization memory | +22.2 / +122.3 | +20.3 / +9.8 | proved |
+| doorbell unit | +84.0 / +161.8 | +26.7 / +11.9 | proved |
+| error unit | +83.8 / +161.9 | +23.8 / +12.1 | proved |
+| register file | +23.1 / +122.9 | +26.2 / +14.6 | proved |
+| lock stage, 32 entries | +56.7 / +146.7 | +14.5 / +10.0 | proved from reset |
+| tracker, 256 tags | -2.7 / +48.4 | +27.5 / +12.2 | proved from reset |
+| atomic engine, 32 entries (third run) | +44.1 / +89.7 | +24.9 / +11.9 | proved from reset |
+| completion rewriter, 256 tags | +1.2 / +109.1 | +26.2 / +3.6 | not decided (stopped after 12 minutes) |
+| local posted split | not laid out | not laid out | not run |
+
+The rewriter was laid out before its last fix (the discard of buffered
+completions after a requester's drop), so its layout is of RTL one change
+older than this release.
 
 ### Verification
 
-`make mutants` runs the 42 rows of `dv/mutants/table.tsv`: 39 are killed by
-their tests, m04 is proved equivalent by eqy, and m34 and m56 are waived
-because the reset value that each drops is never read. Three rows (m14, m50,
-m51) left the table because the retiming of the ordering queue and the
-synchronization memory removed their lines.
+`make mutants` runs the 41 rows of `dv/mutants/table.tsv`: 39 are killed by
+their tests, m04 is proved equivalent by eqy, and m34 is waived because the
+reset value that it drops is never read. Four rows (m14, m50, m51, m56) left
+the table because retiming removed their lines. The rows whose lines moved
+into the split egress scheduler, translation's package and the retimed
+request path were kept with their lines updated.
 
 `make formal` proves the lock stage's line ownership, same-line order and
 that nothing is lost or duplicated to depth 13 at 8 entries, and to depth 14
@@ -249,109 +240,106 @@ age tick do. Cut down to two requests and 128-byte pieces, both tracker
 proofs reach depth 14, past the end of a read in two pieces. These tracker
 proofs found three faults (a piece issued in an age-tick cycle missed that
 tick, an expired request waited behind a request that the far egress held,
-and timeout aborts waited for their logs), which are fixed. The protocol
+and timeout aborts waited for their logs), which are fixed. With reads of
+one piece, a rewriter and abort path that never wait more than 2 cycles and
+age ticks every 5 cycles, `make formal` also proves to depth 22 that a
+request ends at most 8 cycles after the tick that expires it, so within
+(9 - a) x 5 + 8 cycles of its acceptance with age a. Its cover run reaches
+ends by timeout and a read answered in two completions. The same bound, 64
+cycles after the expiring tick, is a concurrent assertion of the tracker's
+bound checker in every simulation. The first run of that proof found that
+the parser passed memory requests with holes in their byte enables, whose
+pieces then did not add up to their byte count, so such a read never
+completed. The parser now drops them as malformed, as the interface
+specification requires. The protocol
 model passed all 24 of its runs (`make model`, 18 minutes on one thread
 under load) after the synchronization memory's full writes began to wait
 behind any read-modify-write.
 
-`make test` passed 696 test cases in the last `.ci/run`, with
-`test_atomics_link_bounce`, listed in `dv/known_failures.txt`, failing on the
-reference model fault given there. `make lint` and `make elab` are clean.
-`make formal` passed all 13 proofs in that run, the longest (the lock stage
-at depth 13) in 657 s of its 1,200 s limit on a loaded machine. Outside CI,
-`test_random_long` was also run at ten further seeds (see Known issues). The
-top-level tests ran on the simulator of `tools/` only for the modules of
-`SIM_TESTS` in this release.
+`make test` passed 747 test cases in the last `.ci/run`, with no known
+failure listed in `dv/known_failures.txt`. `make lint` and `make elab` are
+clean. `make formal` passed all 15 proofs in that run, the longest (the
+tracker's time bound at depth 22) in 656 s of its 1,200 s limit on a loaded
+machine. The top-level tests ran on the simulator of `tools/` only for the
+modules of `SIM_TESTS`.
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- The design misses 533 MHz in synthesis: -525 ps worst slack with ideal
-  clocks before repair (`make synth`), though the layout estimate meets the
-  clock by 65 ps. Paths that cross units miss by up to 375 ps in that run
-  (Synthesis above), so the rule that every signal between units leaves or
-  enters a flop is not met yet. By unit synthesis (`make synth
-  SYNTH_TOP=...`) the ordering queue misses by 381 ps (runs of nearly the same
-  logic ranged from 174 to 561 ps), the request path by 284 ps (the timeout
-  log's pending count, then the splitter's loading of a new request at 246 ps
-  and the atomic engine's ALU result at 187 ps), the egress by 65 ps on paths
-  from the read pointers of its head queues, and the synchronization memory
-  by 137 ps in its ALU add, though its layout estimate meets the clock by
-  5 ps. Four attempts were made on the ordering queue and the egress, three on
-  the splitter and the memory (16-bit carry-select blocks in the add gave
-  -157 ps and were dropped), and two on the other units. The 32-bit add of the
-  atomic ALU alone takes about a stage at this clock, so it has to be split
-  over two cycles to close those paths. Every unit laid out meets setup after
-  the layout's repair (`make pnr`), but the whole design has not been laid
-  out.
-- The layouts of seven units (all but the ordering queue, the request path
-  and the synchronization memory) were not run again after the port delays
-  moved from the virtual clock to a register's clock arrival, so their
-  figures are from the old constraints. Every layout in the table was made
-  before the last RTL changes of the egress, the local completer, the
-  ordering queue, the request path, translation and the error unit, so those
-  figures are of older RTL.
-- The equivalence proof of the request path's routed netlist (32 tags, 8 lock
-  entries) ended undecided again, after 3,840 s of a 4,200 s budget with four
-  threads, so that layout is not proved equal to its RTL. The checker found
-  no partner for 4,262 registers of the routed netlist and suggests naming
-  the reset in the job, which has not been tried. `make pnr` now gives this
-  proof 7,200 s.
+- Timing sign-off is not complete, so this is not release 1.0. On the
+  current RTL with the budgets between units (`make pnr-unit`), the ordering
+  queue misses setup at WC by 41.4 ps (from the far side's down flag through
+  one gate to its posted valid) and hold at WC by 3.8 ps, the egress misses
+  setup at WC by 6.4 ps (row valids into its fetch buffers) and the tracker
+  by 2.7 ps (the far side's down flag to its request valid). Each path's
+  budget was widened after that run and not laid out again. The rewriter's
+  routed netlist was not proved equal to its RTL (the proof was stopped
+  undecided), and the local posted split could not be laid out, because
+  hold repair ran out of buffers on its 3,000 pass-through bits, whose input
+  and output get the same earliest time. Each is one attempt on these
+  budgets.
+- Unit synthesis still shows crossings that miss their budget: the ordering
+  queue's row data toward the egress by 169 to 229 ps (the read select of
+  the banked row queue), translation's slot toward the ordering queue by 0
+  to 199 ps between runs, and the rewriter's fan-out of the egress's header
+  ready and row pop by up to 214 ps. The egress's own worst path (its credit
+  take) misses by 39 to 392 ps across runs, and the tracker's timeout-log
+  count by 273 ps. The layout repairs most of these, but not all (above).
+- `make synth` of the whole design was not run on the current RTL, so the
+  whole design's worst slack and its worst path between units are known only
+  from the run before these changes (Synthesis above).
 - The synthesized netlist of the top level is simulated only at the small end
   of every parameter range, with cell models written from the libraries'
   functions and without delays (`make netlist-test`, `make netlist-reset-x`),
   because the default build's netlist needs more memory in the simulator
-  than this machine can spare. At gate level only a smoke test, native
-  FetchAdds from both hosts and the reset from X have run.
-- The design is large: 1,185,537 cells and 283,763 registers in synthesis,
-  116,647 of them in the request paths. The parked
-  requests of the side queue, the atomic engine's request fields, old values
-  and completion queue, and the requester fields of the tracker's records are
-  in RAM.
-- `test_random_long` passes at its own seed. Outside CI it also passes at
-  seeds 3, 6, 8 and 9 on the RTL as it now stands, and passed at seeds 2, 4,
-  5, 7 and 11 with the egress fix before the rest of this work was merged.
-  It fails at seed 10, where the reference model gives the read and the
-  write of an emulated atomic to an earlier atomic of the same line and size
-  that the bridge had refused with Completer Abort while the far side was
-  still in its down state. The bridge's outcome matches the interface
-  specification, and `test_atomics_link_bounce` reproduces the model fault
-  (`dv/known_failures.txt`). The model must keep both atomics as possible
-  owners of the read until the write data or a completion settles it.
+  than this machine can spare, and those runs were not repeated on the
+  current RTL.
+- The design is large: 1,185,537 cells and 283,763 registers in the last
+  synthesis of the whole design, before the egress gained about 6,100
+  registers a side for its fetch buffers.
+- Local posted writes drain one per two cycles into the register file and
+  into the synchronization memory's posted port, because both now pop from
+  registers. No target is set for them, and the hot-address FetchAdd rate is
+  unchanged.
+- The rewriter discards the commands it holds for a requester whose side
+  went down, but up to four completion headers already in its header queue
+  rely on the egress dropping them during the down state, which lasts at
+  least 16 cycles. A queue of long completions behind a slow row drain could
+  outlast it. No test has shown it.
+- The egress's abort run, which lets the far side's aborts pass a posted
+  backlog, is also opened by the tracker's timeout aborts, so a run of
+  timeouts delays posted writes for as long as it lasts. Such a run is
+  bounded by the tag and lock tables.
 - The tracker's proofs are bounded. With the full environment they stop at
   depth 10 (safety) and 12 (time), short of the first end of a read cut into
   pieces in step 13. Only the runs cut down to two requests reach it, at
-  depth 14. That every request gets at least one end is not proved, only that
-  an expired one is never stalled for more than 3 cycles in a row.
+  depth 14. The bound of 8 cycles after expiry is proved to depth 22 only for
+  two reads of one piece each. With reads in two pieces a stay of 13 cycles
+  after expiry was found and no bound was proved, and the proof by induction
+  did not end.
 - The lock-stage proofs are bounded, at depth 13 with up to 15 requests and
   at depth 14 with 3.
 - A timeout abort waits for its log only once 65,535 timeout logs of one
   source are pending (stated in the interface specification).
-- The local completer reports its flush after a link drop three cycles after
-  the egress owes it no rows, which counts on the egress holding at most two
-  local completion headers, so a deeper head queue in the egress needs a longer
-  wait there.
 - A write to `ERR_STATUS`, `ERR_FIRST` or `ERR_COUNT` takes effect when it
   leaves the local posted FIFO, so an error of a TLP that arrived just behind
   the write can be logged first and then cleared by it (stated in the
   interface specification).
 - cocotbext-pcie's root complex cannot send an AtomicOp to the bridge, so the
   tests send AtomicOps as raw TLPs through the controller model.
-- Two mutant rows (m34, m56) are waived, the most allowed. Each drops the
-  reset of a data register whose reset value is never read, and the
-  equivalence checker cannot decide them.
+- The reference model could give the far read of a refused native atomic to
+  a later atomic of the same line with the same payload. The specification's
+  rule covers the emulated case, and no run has shown the native one.
+- One mutant row (m34) is waived. It drops the reset of a data register whose
+  reset value is never read, and the equivalence checker cannot decide it.
 - The 64 ms end of the completion timeout is tested at its real cycle count
   only outside CI (`make -C dv/unit/np_track timeout64`, over ten minutes).
 - Aborts after forwarded data, after a timeout or after a UR or CA from the
   far host use the single completion path, at one per cycle.
 - A read longer than the split limit is cut at 128-byte boundaries, so it may
   take one tag more than cutting from its start.
-- The atomic engine's completion queue serves a push before a read of its next
-  head, so a steady run of pushes delays the head by up to one cycle per push.
-  A timed-out head can therefore be answered up to about 64 cycles late at 64
-  lock entries, which no test measures.
-- The lookup table stays in flops (its fields now without reset), not behind
+- The lookup table stays in flops (its fields without reset), not behind
   the RAM wrapper: two entry writes can arrive in every beat, and one-port
   copies of the table cannot take them and still serve both lanes' lookups
   in arrival order (unit description Translation, section Lookup storage).
