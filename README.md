@@ -261,7 +261,15 @@ failure listed in `dv/known_failures.txt`. `make lint` and `make elab` are
 clean. `make formal` passed all 15 proofs in that run, the longest (the
 tracker's time bound at depth 22) in 656 s of its 1,200 s limit on a loaded
 machine. The top-level tests ran on the simulator of `tools/` only for the
-modules of `SIM_TESTS`.
+modules of `SIM_TESTS`. Outside CI, `test_random_long` also passed at seeds 2
+to 12 on the same RTL (`make -C dv test TESTS=test_random_long SEED=N`), and
+at its own seed 1 in that run. Two reference-model faults that earlier seeds
+showed (the far read of an emulated atomic given to a same-line atomic that
+the bridge had refused in the down state, and a FetchAdd's write given to an
+earlier CAS of the same line whose compare had failed) are fixed in the
+model, and one bridge fault that seed 1 showed on the new rewriter (a
+completion held in its buffers reached a requester after a short link drop)
+is fixed in the RTL with a unit test.
 
 ## Known issues
 
