@@ -450,6 +450,22 @@ class Bench:
         for _ in range(cycles):
             await self.step()
 
+    async def flush_far(self, limit=600):
+        """Take the far side down until the crossing FIFO has flushed, then forget what it dropped."""
+        self.generate = False
+        self.source.clear()
+        self.far_down = 1
+        for _ in range(limit):
+            await self.step()
+            if self.open is None and value(self.dut.oq_err_flush_done):
+                break
+        assert value(self.dut.oq_err_flush_done), "flush did not finish"
+        # The model forgets every crossing write the far egress never took
+        self.xp_flushed += len(self.xp_hdr)
+        self.seq_counter -= len(self.xp_hdr)
+        self.xp_hdr.clear()
+        self.xp_rows.clear()
+
     async def drain(self, limit=4000):
         """Stop new traffic and run until every queue is empty and every credit is back."""
         self.generate = False
@@ -574,19 +590,7 @@ async def test_far_down_flush(dut):
     await bench.run(300)
     bench.p_tx_ready = bench.p_tx_pop = 0.0
     await bench.run(300)
-    bench.generate = False
-    bench.source.clear()
-    bench.far_down = 1
-    for _ in range(600):
-        await bench.step()
-        if bench.open is None and value(dut.oq_err_flush_done):
-            break
-    assert value(dut.oq_err_flush_done), "flush did not finish"
-    # The model forgets every crossing write the far egress never took
-    bench.xp_flushed += len(bench.xp_hdr)
-    bench.seq_counter -= len(bench.xp_hdr)
-    bench.xp_hdr.clear()
-    bench.xp_rows.clear()
+    await bench.flush_far()
     assert value(dut.oq_seq_count) == bench.seq_counter
     bench.far_down = 0
     bench.p_tx_ready = bench.p_tx_pop = 0.8
@@ -756,19 +760,8 @@ async def test_tx_pop_as_ready(dut):
     await bench.run(800)
     bench.p_tx_pop = 0.0
     await bench.run(100)
-    bench.generate = False
-    bench.source.clear()
     bench.p_tx_ready = bench.p_tx_pop = 1.0
-    bench.far_down = 1
-    for _ in range(600):
-        await bench.step()
-        if bench.open is None and value(dut.oq_err_flush_done):
-            break
-    assert value(dut.oq_err_flush_done), "flush did not finish"
-    bench.xp_flushed += len(bench.xp_hdr)
-    bench.seq_counter -= len(bench.xp_hdr)
-    bench.xp_hdr.clear()
-    bench.xp_rows.clear()
+    await bench.flush_far()
     bench.far_down = 0
     bench.generate = True
     await bench.run(600)
