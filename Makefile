@@ -213,9 +213,10 @@ EQUIV_BUDGET ?= 1200
 EQUIV_BUDGET_edy_np_track ?= 3600
 EQUIV_BUDGET_edy_cpl_rewrite ?= 3600
 EQUIV_THREADS ?= 4
-# The request path is laid out as its sub-units, each at the default build
-PNR_UNITS ?= edy_regfile edy_err edy_doorbell edy_rx_parse edy_local_post_split edy_lcq edy_tx_arb \
-  edy_sync_mem edy_xlate edy_ord_queue edy_lock edy_atomic edy_cpl_rewrite edy_np_track
+# The request path is laid out as its sub-units, each at the default build. The
+# longest layouts come first.
+PNR_UNITS ?= edy_ord_queue edy_cpl_rewrite edy_np_track edy_sync_mem edy_lcq edy_tx_arb edy_xlate \
+  edy_atomic edy_lock edy_rx_parse edy_local_post_split edy_doorbell edy_err edy_regfile
 PNR_PARAMS_edy_lock := N_LOCK=32
 PNR_PARAMS_edy_atomic := N_LOCK=32
 PNR_PARAMS_edy_cpl_rewrite := N_TAG=256
@@ -239,12 +240,22 @@ PNR_UTILIZATION_edy_atomic := 50
 PNR_UTILIZATION_edy_cpl_rewrite := 40
 PNR_UTILIZATION_edy_np_track := 40
 
+# Units laid out at once, each on PNR_CORES cores, in the order of PNR_UNITS
+PNR_JOBS ?= 1
+
 pnr: filelists
+	mkdir -p $(PNR_DIR)
+	for unit in $(PNR_UNITS); do
+	  while [ $$(jobs -rp | wc -l) -ge $(PNR_JOBS) ]; do wait -n || true; done
+	  $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$unit > $(PNR_DIR)/$$unit.out 2>&1 &
+	done
+	wait
 	status=0
 	for unit in $(PNR_UNITS); do
-	  $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$unit || status=1
+	  cat $(PNR_DIR)/$$unit/result.txt 2> /dev/null || echo "$$unit: no result FAIL"
+	  grep -q FAIL $(PNR_DIR)/$$unit/result.txt 2> /dev/null && status=1
+	  [ -f $(PNR_DIR)/$$unit/result.txt ] || status=1
 	done
-	cat $(addsuffix /result.txt,$(addprefix $(PNR_DIR)/,$(PNR_UNITS)))
 	exit $$status
 
 # Synthesis, layout, sign-off checks and equivalence of PNR_TOP

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Flatten nested .f file lists into one list that names every file once."""
 
+import os
 import shlex
 import sys
 from pathlib import Path
@@ -41,8 +42,12 @@ def main():
     seen_files = set()
     for path in lists:
         flatten(path, words, seen_files, set())
-    Path(output).parent.mkdir(parents=True, exist_ok=True)
-    Path(output).write_text("".join(f"{word}\n" for word in words))
+    # Replaced in one step, because layouts run in parallel rebuild the lists
+    output = Path(output)
+    output.parent.mkdir(parents=True, exist_ok=True)
+    staging = output.with_name(f"{output.name}.{os.getpid()}")
+    staging.write_text("".join(f"{word}\n" for word in words))
+    os.replace(staging, output)
 
 
 if __name__ == "__main__":
