@@ -33,6 +33,9 @@ module edy_cpl_rewrite_chk
     input logic                       read_valid_q,
     input logic                       read_to_engine,
     input logic     [$clog2(8+1)-1:0] row_count,
+    input logic     [$clog2(4+1)-1:0] hdr_count,
+    input logic                       row_push,
+    input logic                       rw_err_flush_done,
 
     // Command and engine buffers, and the end of each forwarded piece's rows
     input logic       [1:0] cmd_buf_valid,
@@ -184,6 +187,20 @@ module edy_cpl_rewrite_chk
       hdr_push && hdr_wdata.hdr.cpl_status != CPL_SC |-> !hdr_wdata.hdr.fmt[1] &&
       hdr_wdata.hdr.length == '0);
 
+  // Flush toward a requester that went down. Once reported it holds for as long as the side
+  // is down, and nothing is queued for the egress meanwhile.
+  a_flush_empty :
+  assert property (@(posedge clk) disable iff (!armed)
+      rw_err_flush_done && err_rw_req_down |-> hdr_count == '0 && !rw_tx_cpl_valid && !hdr_push &&
+      row_count == '0 && rw_tx_row_valid == '0 && !row_push && rw_tx_abort_valid == '0);
+  a_flush_holds :
+  assert property (@(posedge clk) disable iff (!armed)
+      rw_err_flush_done && err_rw_req_down |=> rw_err_flush_done);
+  a_flush_only_down :
+  assert property (@(posedge clk) disable iff (!armed) rw_err_flush_done |-> $past(err_rw_req_down));
+
+  c_flush_done :
+  cover property (@(posedge clk) disable iff (!armed) $rose(rw_err_flush_done));
   c_split_cpl :
   cover property (@(posedge clk) disable iff (!armed)
       hdr_push && hdr_wdata.hdr.fmt[1] && hdr_wdata.hdr.byte_count != 12'(hdr_wdata.hdr.length * 4));
@@ -218,6 +235,9 @@ bind edy_cpl_rewrite edy_cpl_rewrite_chk u_edy_cpl_rewrite_chk (
     .read_valid_q     (read_valid_q),
     .read_to_engine   (u_rows.read_to_engine_q),
     .row_count        (row_count),
+    .hdr_count        (hdr_count),
+    .row_push         (u_rows.u_row_fifo.fifo_push),
+    .rw_err_flush_done(rw_err_flush_done),
     .cmd_buf_valid    (u_cmd_buf.valid_q),
     .cmd_push         (cmd_push),
     .cmd_accept       (cmd_accept),

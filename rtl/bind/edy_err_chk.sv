@@ -14,6 +14,7 @@ module edy_err_chk
     input logic                                                  oq_err_flush_done,
     input logic                                                  trk_err_flush_done,
     input logic                                                  tx_err_idle,
+    input logic                                                  rw_err_flush_done,
     input logic                                                  err_down,
     input logic                                                  err_msix_req,
     input logic     [           N_ERR_TYPE-1:0]                  status_q,
@@ -98,8 +99,11 @@ module edy_err_chk
   assert property (@(posedge clk) disable iff (!armed) $fell(
       err_down
   ) |-> $past(
-      cfg_err_link_up && oq_err_flush_done && trk_err_flush_done && tx_err_idle
+      cfg_err_link_up && oq_err_flush_done && trk_err_flush_done && tx_err_idle && rw_err_flush_done
   ));
+  // The egress drops completions of the old link only while the side is down
+  a_down_holds_for_rewriter :
+  assert property (@(posedge clk) disable iff (!armed) err_down && !rw_err_flush_done |=> err_down);
 
   c_down_cycle :
   cover property (@(posedge clk) disable iff (!armed) $fell(err_down));
@@ -117,6 +121,7 @@ bind edy_err edy_err_chk u_edy_err_chk (
     .oq_err_flush_done (oq_err_flush_done),
     .trk_err_flush_done(trk_err_flush_done),
     .tx_err_idle       (tx_err_idle),
+    .rw_err_flush_done (rw_err_flush_done),
     .err_down          (err_down),
     .err_msix_req      (err_msix_req),
     .status_q          (status_q),

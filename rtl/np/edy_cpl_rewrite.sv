@@ -52,7 +52,9 @@ module edy_cpl_rewrite
 
     output logic     [1:0] rw_tx_abort_valid,
     output cpl_out_t [1:0] rw_tx_abort,
-    input  logic           tx_rw_abort_ready
+    input  logic           tx_rw_abort_ready,
+
+    output logic rw_err_flush_done
 );
 
   localparam int unsigned N_BANK = 4;
@@ -256,9 +258,7 @@ module edy_cpl_rewrite
   logic                               hdr_push;
   cpl_out_t                           hdr_wdata;
   logic                               hdr_full;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic     [$clog2(HDR_DEPTH+1)-1:0] hdr_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic     [$clog2(HDR_DEPTH+1)-1:0] hdr_count_next;
   logic                               hdr_full_q;
 
@@ -268,9 +268,9 @@ module edy_cpl_rewrite
   logic     [           GLOBAL_W-1:0] read_global_after;
   logic     [           GLOBAL_W-1:0] read_global_q;
   logic     [                    1:0] read_bank;
-  // The row count and the read flag are read by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic     [        ROW_COUNT_W-1:0] row_count;
+  // The read flag is read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                               read_valid_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     [        ROW_COUNT_W-1:0] row_count_next;
@@ -718,6 +718,39 @@ module edy_cpl_rewrite
   assign hdr_full        = hdr_full_q;
   assign rw_tx_cpl_valid = hdr_head_valid[0];
   assign rw_tx_cpl       = hdr_head[0];
+
+  // Flush toward a requester that went down. The error unit keeps the side down until we
+  // hold nothing of the old link for the egress and can queue nothing more, because the
+  // egress drops what it is handed only while the side is down. A piece that is discarded,
+  // or whose rows go to the engine, queues nothing once the rows of its queued headers
+  // have been read, and every command loaded while down is discarded.
+  logic piece_quiet;
+  logic row_kept_q;
+  logic flush_done_q;
+
+  assign piece_quiet = !piece_valid_q || piece_to_engine_q ||
+                       (piece_discard_q && (piece_rows_done_q || ({1'b0, piece_row_q} >= rows_covered)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_kept_q <= 1'b0;
+    end else begin
+      row_kept_q <= row_read && row_keep && !piece_to_engine_q;
+    end
+  end
+
+  // The counts are taken before this cycle's pops, so a header or row that the egress takes
+  // in this cycle keeps the flag low in the next, when the egress holds it in its own flops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_done_q <= 1'b0;
+    end else begin
+      flush_done_q <= err_rw_req_down && piece_quiet && (hdr_count == '0) && (row_count == '0) &&
+                      !row_kept_q && (rw_tx_abort_valid == '0);
+    end
+  end
+
+  assign rw_err_flush_done = flush_done_q;
 
   // Abort path
   edy_cpl_abort u_abort (

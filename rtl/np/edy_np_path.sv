@@ -62,7 +62,9 @@ module edy_np_path
 
     output logic     [1:0] rw_tx_abort_valid,
     output cpl_out_t [1:0] rw_tx_abort,
-    input  logic           tx_rw_abort_ready
+    input  logic           tx_rw_abort_ready,
+
+    output logic rw_err_flush_done
 );
 
   // Configuration is registered here, so it reaches the tracker and rewriter from flops
@@ -236,7 +238,8 @@ module edy_np_path
       .tx_rw_row_pop     (tx_rw_row_pop),
       .rw_tx_abort_valid (rw_tx_abort_valid),
       .rw_tx_abort       (rw_tx_abort),
-      .tx_rw_abort_ready (tx_rw_abort_ready)
+      .tx_rw_abort_ready (tx_rw_abort_ready),
+      .rw_err_flush_done (rw_err_flush_done)
   );
 
   edy_atomic #(

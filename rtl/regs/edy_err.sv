@@ -18,6 +18,7 @@ module edy_err
     input  logic                      trk_err_flush_done,
     input  logic                      tx_err_idle,
     input  logic                      lcq_err_flush_done,
+    input  logic                      rw_err_flush_done,
     output logic     [REG_DATA_W-1:0] err_regs_rdata,
     output logic                      err_down,
     output logic                      err_msix_req
@@ -331,7 +332,7 @@ module edy_err
   logic                           down_q;
 
   assign leave_down = cfg_err_link_up && oq_err_flush_done && trk_err_flush_done && tx_err_idle &&
-      lcq_err_flush_done && (down_cycles_q == DOWN_COUNT_W'(DOWN_MIN_CYCLES));
+      lcq_err_flush_done && rw_err_flush_done && (down_cycles_q == DOWN_COUNT_W'(DOWN_MIN_CYCLES));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

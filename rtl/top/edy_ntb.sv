@@ -362,6 +362,7 @@ module edy_ntb
   logic        [          15:0]                regs_trk_timeout_us[N_SIDE];
   err_evt_t    [    N_SLOT-1:0]                trk_err_evt        [N_SIDE];
   logic                                        trk_err_flush_done [N_SIDE];
+  logic                                        rw_err_flush_done  [N_SIDE];
 
   // Local completions
   logic                                        lcq_regs_rd_valid  [N_SIDE];
@@ -642,7 +643,8 @@ module edy_ntb
         .tx_rw_row_pop      (tx_rw_row_pop[s]),
         .rw_tx_abort_valid  (rw_tx_abort_valid[s]),
         .rw_tx_abort        (rw_tx_abort[s]),
-        .tx_rw_abort_ready  (tx_rw_abort_ready[s])
+        .tx_rw_abort_ready  (tx_rw_abort_ready[s]),
+        .rw_err_flush_done  (rw_err_flush_done[s])
     );
 
     // Completion errors of requests issued on side s are logged on side s
@@ -658,6 +660,7 @@ module edy_ntb
         .trk_err_flush_done(trk_err_flush_done[F]),
         .tx_err_idle       (tx_err_idle[s]),
         .lcq_err_flush_done(lcq_err_flush_done[s]),
+        .rw_err_flush_done (rw_err_flush_done[s]),
         .err_regs_rdata    (err_regs_rdata[s]),
         .err_down          (err_down[s]),
         .err_msix_req      (err_msix_req[s])
