@@ -15,7 +15,7 @@ TESTS_tags256 := $(TESTS_common) test_reads_every_size test_small_alignments \
   test_unexpected_and_bad_completions test_status_and_poison test_timeout_short \
   test_expired_behind_held_splitter \
   test_tag_quarantine test_requester_down_orphans test_requester_down_input_buffer \
-  test_requester_down_at_command test_requester_down_buffered_commands \
+  test_requester_down_at_command test_requester_down_buffered_commands test_requester_down_held_headers \
   test_inflight_counts test_far_down_mixed_paths test_atomic_errors test_atomic_timeout \
   test_atomic_reads_slow_egress
 TESTS_tags32 := $(TESTS_common)

@@ -136,6 +136,7 @@ class Bench:
         self.errors = []
         self.hooks = {}
         self.flush_done = 0
+        self.rw_flush_done = 0
         self.aborts_taken = 0
         self.abort_pairs = 0
         # Posted numbers of the far egress: taken by the atomic engine, and sent
@@ -445,6 +446,7 @@ class Bench:
             if event["valid"]:
                 self.events.append((self.cycle, event["typ"], event["hdr"]))
         self.flush_done = int(dut.trk_err_flush_done.value)
+        self.rw_flush_done = int(dut.rw_err_flush_done.value)
 
     async def run(self, cycles):
         for _ in range(cycles):

@@ -605,6 +605,60 @@ async def test_requester_down_buffered_commands(dut):
     assert not errors, "\n".join(errors[:8])
 
 
+@np_test
+async def test_requester_down_held_headers(dut):
+    """The requester drops while the rewriter holds four completions of 256 bytes and the egress
+    takes neither headers nor rows. The rewriter's flush flag stays low while anything of the old
+    link is queued, rises within 40 cycles once the egress drains, and reads that reuse the old
+    tags after the side is up get only their own completions."""
+    bench = Bench(dut, seed=89, n_tag=N_TAG)
+    await bench.reset()
+    bench.discard_while_down = True
+    bench.cpl_ready_prob = 0.0
+    bench.row_pop_prob = 0.0
+    rw = dut.u_rw
+
+    # Two 1 KiB reads give four pieces of 512 bytes and eight completions of 256 bytes
+    orphans = [bench.add_read(0x7B00_0000 + index * 4096, 256, tag=20 + index, expect_nothing=True)
+               for index in range(2)]
+
+    def held():
+        return int(rw.u_hdr_fifo.fifo_count.value) == 4 and int(rw.u_rows.u_row_fifo.fifo_count.value) == 8
+    assert await bench.run_until(held, 3000), "the rewriter never held four headers and eight rows"
+
+    # The egress stays stalled for a while after the drop
+    bench.req_down = 1
+    for _ in range(100):
+        await bench.step()
+        assert not bench.rw_flush_done, f"cycle {bench.cycle}: flush reported with four headers queued"
+
+    # Once it drains, the flag rises only when the rewriter holds nothing for it
+    bench.cpl_ready_prob = 1.0
+    bench.row_pop_prob = 1.0
+    start = bench.cycle
+    while not bench.rw_flush_done:
+        assert bench.cycle - start <= 40, "flush not reported within 40 cycles of the egress draining"
+        await bench.step()
+    dut._log.info("flush reported %d cycles after the egress started to drain", bench.cycle - start)
+    for _ in range(50):
+        assert not int(dut.rw_tx_cpl_valid.value), f"cycle {bench.cycle}: header shown with the flush reported"
+        assert not int(dut.rw_tx_row_valid.value), f"cycle {bench.cycle}: row shown with the flush reported"
+        assert bench.rows_owed() == 0, f"cycle {bench.cycle}: the egress is owed rows with the flush reported"
+        assert bench.rw_flush_done, f"cycle {bench.cycle}: flush withdrawn while the side is down"
+        await bench.step()
+    bench.req_down = 0
+    up_cycle = bench.cycle
+
+    # Fresh reads with the old tags
+    fresh = [bench.add_read(0x7C00_0000 + index * 4096, 256, tag=20 + index) for index in range(2)]
+    assert await bench.run_until(lambda: all(bench.checks[ident].done for ident in fresh), 3000), \
+        "reads after the drop did not finish"
+    await bench.run(100)
+    late = [(cycle, ident) for cycle, ident, _ in bench.cpl_log if ident in orphans and cycle > up_cycle]
+    assert not late, f"completions of orphaned reads after the drop: {late[:4]}"
+    bench.finish()
+
+
 async def full_table_far_down(dut, bound):
     """Fill the tag table toward a side that goes down; return the cycles to the last abort."""
     bench = Bench(dut, seed=47, n_tag=N_TAG)

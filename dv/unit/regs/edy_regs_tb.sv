@@ -25,6 +25,7 @@ module edy_regs_tb
     input  logic        [1:0]                    trk_flush_done,
     input  logic        [1:0]                    tx_idle,
     input  logic        [1:0]                    lcq_flush_done,
+    input  logic        [1:0]                    rw_flush_done,
     output logic        [1:0]                    down,
     output logic        [1:0]                    err_msix,
     input  seq_t        [1:0]                    seq_count,
@@ -145,6 +146,7 @@ module edy_regs_tb
         .trk_err_flush_done(trk_flush_done[side]),
         .tx_err_idle       (tx_idle[side]),
         .lcq_err_flush_done(lcq_flush_done[side]),
+        .rw_err_flush_done (rw_flush_done[side]),
         .err_regs_rdata    (err_rdata[side]),
         .err_down          (down_side[side]),
         .err_msix_req      (err_msix_side[side])

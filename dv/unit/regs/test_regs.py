@@ -64,6 +64,7 @@ class Harness:
         self.link_up = [1, 1]
         self.flush_ok = [1, 1]
         self.lcq_flush_ok = [1, 1]
+        self.rw_flush_ok = [1, 1]
         self.done_count = [0, 0]
         # Pops leave the register file's flops and take the rows shown at the
         # next edge, so the FIFO model applies them one cycle after it sees them
@@ -132,6 +133,7 @@ class Harness:
         dut.trk_flush_done.value = ok
         dut.tx_idle.value = ok
         dut.lcq_flush_done.value = ok & (self.lcq_flush_ok[0] | self.lcq_flush_ok[1] << 1)
+        dut.rw_flush_done.value = ok & (self.rw_flush_ok[0] | self.rw_flush_ok[1] << 1)
         dut.seq_count.value = self.seq_count[0] | self.seq_count[1] << 32
         dut.posted_sent.value = self.posted_sent[0] | self.posted_sent[1] << 32
         dut.msix_ready.value = 0 if reset else self.msix_ready[0] | self.msix_ready[1] << 1
@@ -440,6 +442,40 @@ async def test_down_state(dut):
     await harness.idle(30)
     assert dut.down.value.to_unsigned() == 0b01, "left down before the local completer's flush"
     harness.lcq_flush_ok = [1, 1]
+    await harness.idle(3)
+    assert dut.down.value.to_unsigned() == 0
+
+
+@cocotb.test()
+async def test_down_waits_for_rewriter(dut):
+    """A side stays in its down state while the rewriter of the requests it sent still holds
+    completions of the old link, however long that takes, and leaves it within three cycles of
+    the rewriter's flush. Each side waits for its own rewriter only."""
+    random.seed(26)
+    harness = Harness(dut)
+    await harness.start()
+    harness.rw_flush_ok = [0, 1]
+    harness.link_up = [0, 0]
+    await harness.cycle()
+    harness.link_up = [1, 1]
+    for index in range(200):
+        await harness.cycle()
+        down = dut.down.value.to_unsigned()
+        assert down & 1, f"side 0 left its down state {index + 1} cycles after the fall, before the rewriter's flush"
+        if index >= 20:
+            assert not down & 2, "side 1 held by the other side's rewriter"
+    harness.rw_flush_ok = [1, 1]
+    for index in range(3):
+        await harness.cycle()
+    assert dut.down.value.to_unsigned() == 0, "down state not left after the rewriter's flush"
+    # A one-cycle bounce of side 1 is held by its own rewriter alone
+    harness.rw_flush_ok = [1, 0]
+    harness.link_up = [1, 0]
+    await harness.cycle()
+    harness.link_up = [1, 1]
+    await harness.idle(30)
+    assert dut.down.value.to_unsigned() == 0b10, "side 1 left its down state before the rewriter's flush"
+    harness.rw_flush_ok = [1, 1]
     await harness.idle(3)
     assert dut.down.value.to_unsigned() == 0
 
