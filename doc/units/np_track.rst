@@ -356,9 +356,31 @@ drains those with their headers. Rows read ahead of their headers before the dis
 started are already in the row queue, behind every row that a header owns, and they
 are trimmed from its tail a cycle later. For example, a 512-byte piece with Max_Payload_Size
 256 that has pushed its first header and read five rows when the side goes down keeps
-rows 0 to 3, has row 4 trimmed and reads rows 5 to 7 without queueing them. This is
-what keeps the rule for a drop of any length, including one shorter than the time
-the buffers take to drain.
+rows 0 to 3, has row 4 trimmed and reads rows 5 to 7 without queueing them. Because
+the marks stay with the commands, a command of the old link is discarded even when it
+reaches the piece stage after the side is up again.
+
+The headers and rows that are already queued are left to the egress, which drops what it
+is handed only while the side is down. The error unit therefore keeps the side down until
+the rewriter reports ``rw_err_flush_done``. The flag leaves a flop and is high after a down
+cycle in which
+
+* the header queue and the row queue are empty,
+* no row that will be queued is in the read pipe,
+* the abort output is empty, and
+* the piece stage can queue nothing more: it is empty, its rows go to the engine, or it is
+  discarded and has read every row of its queued headers.
+
+The queue counts are taken before the egress's pops of that cycle. A header or row that the
+egress takes in cycle t therefore keeps the flag low in cycle t + 1, when the egress holds it
+in its own flops. Once high, the flag stays high for as long as the side is down, because
+nothing loaded while down is ever queued. It rises in bounded time: the egress keeps taking
+headers and rows while the side is down and drops them, and the discarded piece reads the
+rows of its queued headers at the usual pace. For example, four completions of 256 bytes
+and eight rows queued behind an egress that takes nothing hold the side down for as long as
+the egress stalls, and the flag rises within 40 cycles once the egress takes headers and
+rows again (``test_requester_down_held_headers``). An orphaned piece still reports its rows
+read, so its tag is freed as before.
 
 Far side down. While ``err_trk_cpl_down`` is high every outstanding piece ends
 with Completer Abort, the pieces not yet taken by the egress are withdrawn,
@@ -496,6 +518,9 @@ it, and the budgets themselves are in the constraints.
    * - ``trk_err_flush_done``
      - path to error unit
      - AND of three flops
+   * - ``rw_err_flush_done``
+     - rewriter to error unit
+     - leaves a flop
 
 Configuration reaches the sub-units from the path's own registers. The row of an engine read
 is registered in the rewriter, and the engine registers only the value it takes out of it.

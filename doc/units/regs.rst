@@ -97,8 +97,11 @@ Down state
 
 A fall of ``cfg_err_link_up`` logs a link-down event and raises ``err_down`` in the next cycle. The
 side leaves the down state once ``link_up`` is high again and the far ordering queue, the tracker
-of the path into this side, this side's egress and its local completer report that they have
-flushed, and no earlier than 16 cycles after it entered. A request spends seven cycles in the ingress pipeline after its
+of the path into this side, this side's egress, its local completer and the rewriter of the
+requests it sent report that they have flushed, and no earlier than 16 cycles after it entered.
+The egress drops the completions of the old link only while the side is down, so the side waits
+for the local completer and the rewriter however long their queues take to drain, and a
+completion of the old link never reaches the host after the link is back. A request spends seven cycles in the ingress pipeline after its
 last beat, so a request whose TLP ended just before the fall still reaches the crossing queue
 while ``err_down`` is high, and the lock stage or the local completer marks it as an orphan. A side whose link is low out
 of reset is not in the down state, because no fall was seen.
@@ -178,6 +181,8 @@ error_log                      status, counters, masking, the first-error log an
 error_write_meets_read         an error write waits while reads hold the bus
 down_state                     down-state entry and exit, a one-cycle link bounce, the local
                                completer's flush holding the down state alone
+down_waits_for_rewriter        each side held for 200 cycles by its own rewriter's flush and
+                               left within three cycles of it
 counter_carry                  a count carried across 2^16 with six events a cycle
 doorbell_registers             rings, status clear and mask from both sides, the scratchpad 3
                                handshake, 32- and 64-bit accesses
