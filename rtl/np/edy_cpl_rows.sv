@@ -185,7 +185,10 @@ module edy_cpl_rows
           index < {3'b000, head_frag_q.count}) begin
         row_out[32*d+:32] = head_dwords[index[2:0]];
       end
-      if (!read_engine_q && read_tail_q && read_row_q == read_tail_row_q && d < 32'(tail_frag_q.count)) begin
+      // A count above the fragment's five dwords never comes from the tracker, and the bound
+      // keeps the select inside the fragment
+      if (!read_engine_q && read_tail_q && read_row_q == read_tail_row_q && d < FRAG_DW &&
+          d < 32'(tail_frag_q.count)) begin
         row_out[32*d+:32] = tail_frag_q.data[32*d+:32];
       end
     end
