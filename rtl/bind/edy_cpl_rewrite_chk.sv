@@ -35,6 +35,9 @@ module edy_cpl_rewrite_chk
     input logic     [$clog2(8+1)-1:0] row_count,
     input logic     [$clog2(4+1)-1:0] hdr_count,
     input logic                       row_push,
+    input logic     [$clog2(8+1)-1:0] row_trim,
+    input logic     [            7:0] rows_owed,
+    input logic                       piece_valid,
     input logic                       rw_err_flush_done,
 
     // Command and engine buffers, and the end of each forwarded piece's rows
@@ -159,6 +162,15 @@ module edy_cpl_rewrite_chk
   assert property (@(posedge clk) disable iff (!armed) read_valid_q && !read_to_engine |->
                    row_count < 4'd8 || (tx_rw_row_pop & rw_tx_row_valid) != '0);
 
+  // Rows read ahead of their headers are never shown to the egress, so a trim finds them
+  // still in the queue
+  a_trim_held :
+  assert property (@(posedge clk) disable iff (!armed) row_trim <= row_count);
+  // With no piece and no row on its way, every row owed by a queued header is in the queue
+  a_rows_owed :
+  assert property (@(posedge clk) disable iff (!armed)
+      !piece_valid && !read_valid_q && row_trim == '0 |-> rows_owed == 8'(row_count));
+
   // One access per bank and cycle, writes first
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!armed)
@@ -237,6 +249,9 @@ bind edy_cpl_rewrite edy_cpl_rewrite_chk u_edy_cpl_rewrite_chk (
     .row_count        (row_count),
     .hdr_count        (hdr_count),
     .row_push         (u_rows.u_row_fifo.fifo_push),
+    .row_trim         (row_trim_q),
+    .rows_owed        (u_rows.owed_q),
+    .piece_valid      (piece_valid_q),
     .rw_err_flush_done(rw_err_flush_done),
     .cmd_buf_valid    (u_cmd_buf.valid_q),
     .cmd_push         (cmd_push),

@@ -505,6 +505,12 @@ module edy_cpl_rewrite
     end
   end
 
+  // Rows of a data header pushed in this cycle, from the row of its first byte to that of its last
+  logic [7:0] hdr_rows;
+
+  assign hdr_rows = (hdr_push && piece_q.action == ACT_FORWARD && !piece_hdr_done_q) ?
+                    8'((({1'b0, chunk_end} + 12'd63) >> 6) - 12'(piece_pos_q >> 6)) : '0;
+
   // Header and row steps of this cycle
   always_comb begin
     hdr_push = 1'b0;
@@ -673,6 +679,7 @@ module edy_cpl_rewrite
       .row_read         (row_read),
       .row_keep         (row_keep),
       .row_trim         (row_trim_q),
+      .hdr_rows         (hdr_rows),
       .read_bank        (read_bank),
       .read_valid_q     (read_valid_q),
       .rw_tx_row_valid  (rw_tx_row_valid),
@@ -702,6 +709,9 @@ module edy_cpl_rewrite
       .fifo_pop       ({1'b0, tx_rw_cpl_ready}),
       .fifo_trim      ('0),
       .fifo_head_valid(hdr_head_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .fifo_head_valid_next(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .fifo_head      (hdr_head),
       .fifo_count     (hdr_count),
       .fifo_count_next(hdr_count_next)

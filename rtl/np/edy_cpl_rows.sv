@@ -9,7 +9,8 @@ module edy_cpl_rows
     localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH),
     localparam int unsigned TAG_IDX_W   = $clog2(N_TAG),
     localparam int unsigned ROW_DEPTH   = 8,
-    localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1)
+    localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1),
+    localparam int unsigned OWED_W      = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,6 +45,7 @@ module edy_cpl_rows
     input  logic                   row_read,
     input  logic                   row_keep,
     input  logic [ROW_COUNT_W-1:0] row_trim,
+    input  logic [     OWED_W-1:0] hdr_rows,
     input  logic [            1:0] read_bank,
     output logic                   read_valid_q,
 
@@ -195,22 +197,51 @@ module edy_cpl_rows
   end
 
   // Row queue toward the egress. Its two heads are flops. The egress's pop comes from a
-  // flop and counts as a ready, so only rows that are there leave.
+  // flop and counts as a ready, so only rows that are shown leave.
+  logic [ROWS_PER_SLOT-1:0] row_taken;
+  logic [ROWS_PER_SLOT-1:0] row_head_valid_next;
+  logic [       OWED_W-1:0] owed_q;
+  logic [       OWED_W-1:0] owed_left;
+
+  assign row_taken = tx_rw_row_pop & rw_tx_row_valid;
+
+  // Only the queue's heads are used, through the shown flags below
+  /* verilator lint_off PINCONNECTEMPTY */
   edy_np_shift_fifo #(
       .WIDTH(ROW_W),
       .DEPTH(ROW_DEPTH)
   ) u_row_fifo (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .fifo_push      (read_valid_q && !read_to_engine_q && read_keep_q),
-      .fifo_wdata     (row_out),
-      .fifo_pop       (tx_rw_row_pop & rw_tx_row_valid),
-      .fifo_trim      (row_trim),
-      .fifo_head_valid(rw_tx_row_valid),
-      .fifo_head      (rw_tx_row),
-      .fifo_count     (row_count),
-      .fifo_count_next(row_count_next)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .fifo_push           (read_valid_q && !read_to_engine_q && read_keep_q),
+      .fifo_wdata          (row_out),
+      .fifo_pop            (row_taken),
+      .fifo_trim           (row_trim),
+      .fifo_head_valid     (),
+      .fifo_head_valid_next(row_head_valid_next),
+      .fifo_head           (rw_tx_row),
+      .fifo_count          (row_count),
+      .fifo_count_next     (row_count_next)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // A row is shown to the egress only once its header is queued. The egress fetches every
+  // row it is shown, and a row read ahead of its header must still be here if a drop of
+  // the requester trims it. The rows of a header queued in this cycle are counted from the
+  // next, which delays only a row that was read ahead.
+  assign owed_left = owed_q - OWED_W'(row_taken[0]) - OWED_W'(row_taken[1] && row_taken[0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q          <= '0;
+      rw_tx_row_valid <= '0;
+    end else begin
+      owed_q <= owed_left + hdr_rows;
+      for (int k = 0; k < ROWS_PER_SLOT; k++) begin
+        rw_tx_row_valid[k] <= row_head_valid_next[k] && (owed_left > OWED_W'(k));
+      end
+    end
+  end
 
   // The row of an engine read is registered here, where the engine used to register it,
   // so it leaves us from flops and reaches the engine in the same cycle as before

@@ -11,6 +11,7 @@ module edy_np_shift_fifo #(
     input  logic [        1:0]            fifo_pop,
     input  logic [COUNT_W-1:0]            fifo_trim,
     output logic [        1:0]            fifo_head_valid,
+    output logic [        1:0]            fifo_head_valid_next,
     output logic [        1:0][WIDTH-1:0] fifo_head,
     output logic [COUNT_W-1:0]            fifo_count,
     output logic [COUNT_W-1:0]            fifo_count_next
@@ -36,9 +37,7 @@ module edy_np_shift_fifo #(
       valid_q    <= '0;
       fifo_count <= '0;
     end else begin
-      for (int i = 0; i < 2; i++) begin
-        valid_q[i] <= (COUNT_W'(i) < kept) || (fifo_push && COUNT_W'(i) == kept);
-      end
+      valid_q    <= fifo_head_valid_next;
       fifo_count <= fifo_count_next;
     end
   end
@@ -53,6 +52,12 @@ module edy_np_shift_fifo #(
       end else if (pop_count == 2'd2 && i + 2 < DEPTH) begin
         entry_q[i] <= entry_q[(i+2)%DEPTH];
       end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      fifo_head_valid_next[i] = (COUNT_W'(i) < kept) || (fifo_push && COUNT_W'(i) == kept);
     end
   end
 
