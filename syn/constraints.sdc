@@ -81,6 +81,7 @@ interface leaves {oq_err_flush_done} {oq_err_flush_done}
 interface leaves {lcq_err_flush_done} {lcq_err_flush_done}
 interface leaves {trk_err_flush_done} {trk_err_flush_done}
 interface leaves {rw_err_flush_done} {rw_err_flush_done}
+interface leaves {tx_rw_idle} {tx_rw_idle}
 interface 20 {tx_err_idle} {tx_err_idle}
 
 # Sequence numbers

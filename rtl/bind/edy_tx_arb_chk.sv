@@ -61,6 +61,7 @@ module edy_tx_arb_chk
     input logic       [$clog2(ABT_DEPTH+1)-1:0] abt_count,
     input logic       [2:0][$clog2(FETCH_DEPTH+1)-1:0] fetch_count,
     input logic                                tx_lcq_idle,
+    input logic                                tx_rw_idle,
     input seq_t                                posted_sent_inner,
     input logic                                oq_front_valid
 );
@@ -191,6 +192,10 @@ module edy_tx_arb_chk
   assert property (@(posedge clk) disable iff (!armed)
     tx_lcq_idle |-> !head_valid[SRC_LCQ] && (fetch_count[2] == '0) &&
       !(open_valid && sched_open_src == SRC_LCQ));
+  a_rw_idle_empty :
+  assert property (@(posedge clk) disable iff (!armed)
+    tx_rw_idle |-> !head_valid[SRC_RW] && (fetch_count[1] == '0) &&
+      !(open_valid && sched_open_src == SRC_RW));
 
   // Abort path
   a_abort_in_order :
@@ -530,6 +535,7 @@ bind edy_tx_arb edy_tx_arb_chk u_edy_tx_arb_chk (
     .abt_count        (u_abt_queue.count),
     .fetch_count      ({u_lcq_fetch.count, u_rw_fetch.count, u_oq_fetch.count}),
     .tx_lcq_idle      (tx_lcq_idle),
+    .tx_rw_idle       (tx_rw_idle),
     .posted_sent_inner(posted_sent),
     .oq_front_valid   (oq_row_valid[0])
 );

@@ -71,7 +71,8 @@ module edy_tx_arb
     output logic [ROWS_PER_SLOT-1:0] tx_lcq_row_pop,
     output seq_t                     tx_posted_sent,
     output logic                     tx_err_idle,
-    output logic                     tx_lcq_idle
+    output logic                     tx_lcq_idle,
+    output logic                     tx_rw_idle
 );
 
   typedef struct packed {
@@ -369,6 +370,8 @@ module edy_tx_arb
   logic [ROWS_PER_SLOT-1:0] lcq_row_pop;
   logic                     lcq_fetch_take;
   logic                     lcq_fetch_empty;
+  logic                     rw_fetch_take;
+  logic                     rw_fetch_empty;
 
   // verilator lint_off PINCONNECTEMPTY
   edy_tx_fetch #(
@@ -416,8 +419,8 @@ module edy_tx_arb
       .fetch_sched_tlp_done    (),
       .fetch_sched_tlp_bad     (),
       .fetch_sched_tlp_bad_next(),
-      .fetch_take              (),
-      .fetch_empty             ()
+      .fetch_take              (rw_fetch_take),
+      .fetch_empty             (rw_fetch_empty)
   );
 
   edy_tx_fetch #(
@@ -481,6 +484,7 @@ module edy_tx_arb
   logic         [N_HDR-1:0][127:0] hdr_s2;
   logic                            sched_idle;
   logic                            sched_lcq_busy;
+  logic                            sched_rw_busy;
   logic                            pack_empty;
   logic         [      1:0]        posted_sent_now;
 
@@ -533,7 +537,8 @@ module edy_tx_arb
       .sched_pack_new1_s2         (new1_s2),
       .sched_pack_hdr_s2          (hdr_s2),
       .sched_idle                 (sched_idle),
-      .sched_lcq_busy             (sched_lcq_busy)
+      .sched_lcq_busy             (sched_lcq_busy),
+      .sched_rw_busy              (sched_rw_busy)
   );
 
   edy_tx_pack u_pack (
@@ -614,6 +619,16 @@ module edy_tx_arb
     end else begin
       tx_lcq_idle <= head_empty[SRC_LCQ] && !head_push[SRC_LCQ] && lcq_fetch_empty &&
           !lcq_fetch_take && !sched_lcq_busy;
+    end
+  end
+
+  // The same for the rewriter, whose flush toward a down side waits for it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_rw_idle <= 1'b0;
+    end else begin
+      tx_rw_idle <= head_empty[SRC_RW] && !head_push[SRC_RW] && rw_fetch_empty &&
+          !rw_fetch_take && !sched_rw_busy;
     end
   end
 

@@ -69,7 +69,8 @@ module edy_tx_sched
     output row_t                            sched_pack_new1_s2,
     output logic         [N_HDR-1:0][127:0] sched_pack_hdr_s2,
     output logic                            sched_idle,
-    output logic                            sched_lcq_busy
+    output logic                            sched_lcq_busy,
+    output logic                            sched_rw_busy
 
 );
 
@@ -477,6 +478,7 @@ module edy_tx_sched
 
   assign sched_idle = !open_valid;
   assign sched_lcq_busy = (open_valid && open_src == SRC_LCQ) || (lcq_drain != '0);
+  assign sched_rw_busy = (open_valid && open_src == SRC_RW) || (rw_drain != '0);
 
   logic unused_sched;
   assign unused_sched = ^{elig0, issue_high[SEQ_W-1], cont_row_ok, first_go, first_src, second_go};

@@ -54,6 +54,7 @@ module edy_cpl_rewrite
     output cpl_out_t [1:0] rw_tx_abort,
     input  logic           tx_rw_abort_ready,
 
+    input  logic tx_rw_idle,
     output logic rw_err_flush_done
 );
 
@@ -729,11 +730,11 @@ module edy_cpl_rewrite
   assign rw_tx_cpl_valid = hdr_head_valid[0];
   assign rw_tx_cpl       = hdr_head[0];
 
-  // Flush toward a requester that went down. The error unit keeps the side down until we
-  // hold nothing of the old link for the egress and can queue nothing more, because the
-  // egress drops what it is handed only while the side is down. A piece that is discarded,
-  // or whose rows go to the engine, queues nothing once the rows of its queued headers
-  // have been read, and every command loaded while down is discarded.
+  // Flush toward a requester that went down. The error unit keeps the side down until
+  // neither we nor the egress hold anything of the old link and we can queue nothing more,
+  // because the egress drops what it is handed only while the side is down. A piece that is
+  // discarded, or whose rows go to the engine, queues nothing once the rows of its queued
+  // headers have been read, and every command loaded while down is discarded.
   logic piece_quiet;
   logic row_kept_q;
   logic flush_done_q;
@@ -749,14 +750,14 @@ module edy_cpl_rewrite
     end
   end
 
-  // The counts are taken before this cycle's pops, so a header or row that the egress takes
-  // in this cycle keeps the flag low in the next, when the egress holds it in its own flops
+  // Our counts are taken before this cycle's pops, and the egress's idle flag counts this
+  // cycle's takes, so a header or row handed over in one cycle is seen by one of them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_done_q <= 1'b0;
     end else begin
       flush_done_q <= err_rw_req_down && piece_quiet && (hdr_count == '0) && (row_count == '0) &&
-                      !row_kept_q && (rw_tx_abort_valid == '0);
+                      !row_kept_q && (rw_tx_abort_valid == '0) && tx_rw_idle;
     end
   end
 

@@ -64,6 +64,7 @@ module edy_np_path
     output cpl_out_t [1:0] rw_tx_abort,
     input  logic           tx_rw_abort_ready,
 
+    input  logic tx_rw_idle,
     output logic rw_err_flush_done
 );
 
@@ -239,6 +240,7 @@ module edy_np_path
       .rw_tx_abort_valid (rw_tx_abort_valid),
       .rw_tx_abort       (rw_tx_abort),
       .tx_rw_abort_ready (tx_rw_abort_ready),
+      .tx_rw_idle        (tx_rw_idle),
       .rw_err_flush_done (rw_err_flush_done)
   );
 

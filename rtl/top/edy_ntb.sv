@@ -390,6 +390,7 @@ module edy_ntb
   row_t                                        atm_tx_post_row    [N_SIDE];
   logic                                        atm_oq_seq_take    [N_SIDE];
   logic                                        tx_err_idle        [N_SIDE];
+  logic                                        tx_rw_idle         [N_SIDE];
   logic                                        tx_atm_post_ready  [N_SIDE];
   reg_req_t                                    regs_err_req       [N_SIDE];
   logic        [REG_DATA_W-1:0]                err_regs_rdata     [N_SIDE];
@@ -535,7 +536,8 @@ module edy_ntb
         .tx_lcq_row_pop    (tx_lcq_row_pop[s]),
         .tx_posted_sent    (tx_posted_sent[s]),
         .tx_err_idle       (tx_err_idle[s]),
-        .tx_lcq_idle       (tx_lcq_idle[s])
+        .tx_lcq_idle       (tx_lcq_idle[s]),
+        .tx_rw_idle        (tx_rw_idle[s])
     );
 
     edy_lcq #(
@@ -644,6 +646,7 @@ module edy_ntb
         .rw_tx_abort_valid  (rw_tx_abort_valid[s]),
         .rw_tx_abort        (rw_tx_abort[s]),
         .tx_rw_abort_ready  (tx_rw_abort_ready[s]),
+        .tx_rw_idle         (tx_rw_idle[s]),
         .rw_err_flush_done  (rw_err_flush_done[s])
     );
 
