@@ -108,6 +108,12 @@ class Bench:
         self.abort_ready_prob = 1.0
         # Like the egress, drop what the rewriter hands over while the requester is down
         self.discard_while_down = False
+        # Rows the egress may hold in its fetch buffer, whether or not it has their headers.
+        # With 0 it pops only rows it is owed.
+        self.fetch_depth = 0
+        self.fetched = deque()
+        # The egress's idle flag toward the rewriter, a register of the state after each cycle
+        self.rw_idle = 0
         self.idle_prob = 0.0
         self.check_pieces = True
 
@@ -185,6 +191,7 @@ class Bench:
         dut.tx_rw_cpl_ready.value = 0
         dut.tx_rw_row_pop.value = 0
         dut.tx_rw_abort_ready.value = 0
+        dut.tx_rw_idle.value = 0
         dut.tx_atm_post_ready.value = 1
         dut.oq_atm_seq.value = 0
         dut.tx_trk_posted_sent.value = 0
@@ -345,15 +352,17 @@ class Bench:
         dut.tx_trk_np_ready.value = int(np_ready)
         dut.tx_rw_cpl_ready.value = int(self.rng.random() < self.cpl_ready_prob)
         dut.tx_rw_abort_ready.value = int(self.rng.random() < self.abort_ready_prob)
+        dut.tx_rw_idle.value = self.rw_idle
         row_valid = int(dut.rw_tx_row_valid.value)
         owed = self.rows_owed()
         pops = 0
         pop_mask = 0
         if self.rng.random() < self.row_pop_prob:
+            room = self.fetch_depth - len(self.fetched) if self.fetch_depth else owed
             for k in range(2):
-                if owed > k and (row_valid >> k & 1 or self.row_pop_ready):
+                if room > k and (row_valid >> k & 1 or self.row_pop_ready or self.fetch_depth):
                     pop_mask |= 1 << k
-                if row_valid >> k & 1 and owed > k:
+                if row_valid >> k & 1 and room > k:
                     pops += 1
         dut.tx_rw_row_pop.value = pop_mask
 
@@ -423,13 +432,14 @@ class Bench:
             self.abort_pairs += int(abort_valid == 3)
         if pops:
             word = int(dut.rw_tx_row.value)
-            for k in range(pops):
-                row = (word >> (512 * k)) & ((1 << 512) - 1)
-                for item in self.hdr_queue:
-                    if item["rows_left"]:
-                        item["rows"].append(row)
-                        item["rows_left"] -= 1
-                        break
+            self.fetched.extend((word >> (512 * k)) & ((1 << 512) - 1) for k in range(pops))
+        while self.fetched and self.rows_owed():
+            row = self.fetched.popleft()
+            for item in self.hdr_queue:
+                if item["rows_left"]:
+                    item["rows"].append(row)
+                    item["rows_left"] -= 1
+                    break
         while self.hdr_queue and self.hdr_queue[0]["rows_left"] == 0:
             item = self.hdr_queue.popleft()
             if item.get("discard"):
@@ -447,6 +457,7 @@ class Bench:
                 self.events.append((self.cycle, event["typ"], event["hdr"]))
         self.flush_done = int(dut.trk_err_flush_done.value)
         self.rw_flush_done = int(dut.rw_err_flush_done.value)
+        self.rw_idle = int(not self.hdr_queue and not self.fetched)
 
     async def run(self, cycles):
         for _ in range(cycles):
@@ -478,4 +489,6 @@ class Bench:
                               f"({check.received} of {check.total} bytes)")
         if self.check_pieces and self.expected_pieces:
             errors.append(f"{len(self.expected_pieces)} expected pieces never issued")
+        if self.fetched:
+            errors.append(f"{len(self.fetched)} rows left in the egress's fetch buffer without a header")
         assert not errors, "\n".join(errors[:20])

@@ -659,6 +659,61 @@ async def test_requester_down_held_headers(dut):
     bench.finish()
 
 
+@np_test
+async def test_requester_down_rows_fetched_ahead(dut):
+    """Like the egress, the bench fetches up to four rows it is shown, whether or not it has their
+    headers. Four data-less ends fill the header queue, so the next read's piece reads rows ahead
+    of its headers, and the requester then drops. The rows read ahead are never shown, no row of
+    the old link is left behind, the flush is reported, and reads after the side is up get their
+    own data."""
+    bench = AtomicBench(dut, seed=97, n_tag=N_TAG)
+    await bench.reset()
+    bench.fetch_depth = 4
+    bench.discard_while_down = True
+    bench.cpl_ready_prob = 0.0
+    rw = dut.u_rw
+
+    for index in range(4):
+        bench.far_answer[0x7D00_0000 + index * 4096] = CPL_UR
+    orphans = [bench.add_read(0x7D00_0000 + index * 4096, 4, win=5, expect_nothing=True)
+               for index in range(4)]
+    orphans += [bench.add_read(0x7E00_0000 + index * 4096, 256, win=5, expect_nothing=True)
+                for index in range(2)]
+
+    def held():
+        return int(rw.u_hdr_fifo.fifo_count.value) == 4 and \
+            int(rw.u_rows.u_row_fifo.fifo_count.value) + len(bench.fetched) >= 4
+    assert await bench.run_until(held, 3000), "the rewriter never read rows ahead of its headers"
+    await bench.run(20)
+    assert not bench.fetched, f"the egress fetched {len(bench.fetched)} rows read ahead of their headers"
+
+    bench.req_down = 1
+    bench.cpl_ready_prob = 1.0
+    start = bench.cycle
+    while not bench.rw_flush_done:
+        assert bench.cycle - start <= 200, "flush not reported within 200 cycles"
+        await bench.step()
+    await bench.run(20)
+    bench.req_down = 0
+    up_cycle = bench.cycle
+    assert not bench.fetched, f"{len(bench.fetched)} rows of the old link left in the egress's fetch buffer"
+
+    fresh = [bench.add_read(0x7F00_0000 + index * 4096, len_dw, win=5) for index, len_dw in enumerate((16, 200, 1))]
+    assert await bench.run_until(lambda: all(bench.checks[ident].done for ident in fresh), 3000), \
+        "reads after the drop did not finish"
+    await bench.run(100)
+    late = [(cycle, ident) for cycle, ident, _ in bench.cpl_log if ident in orphans and cycle > up_cycle]
+    assert not late, f"completions of orphaned reads after the drop: {late[:4]}"
+    count = await bench.read_register(REG_WIN_BASE + 5 * REG_WIN_STRIDE + WIN_OFS_INFLIGHT)
+    assert count == 0, f"in-flight count of window 5 is {count}"
+    errors = [error for error in bench.errors if "unknown request" not in error]
+    unknown = [error for error in bench.errors if "unknown request" in error]
+    assert not unknown, f"completions toward the requester for orphaned requests: {unknown[:4]}"
+    assert not errors, "\n".join(errors[:8])
+    for ident in fresh:
+        assert not bench.checks[ident].errors, "\n".join(bench.checks[ident].errors[:4])
+
+
 async def full_table_far_down(dut, bound):
     """Fill the tag table toward a side that goes down; return the cycles to the last abort."""
     bench = Bench(dut, seed=47, n_tag=N_TAG)

@@ -972,6 +972,60 @@ async def test_link_drop_fetch_full(dut):
 
 
 @cocotb.test()
+async def test_rw_idle_through_drop(dut):
+    """tx_rw_idle is low while a rewriter header or row is held, also while a drop drains
+    completions whose rows arrive late, and rises once the last of them has gone"""
+    env = await start(dut, seed=46)
+    rng = env.rng
+    await env.step(4)
+    assert int(dut.tx_rw_idle.value) == 1, "rewriter part not idle before any completion"
+    env.ready_prob = 0.0
+    for index in range(6):
+        env.add_completion(4 * rng.randrange(0, 16), payload(rng, 64 + 16 * index), tag=index, row_delay=6)
+    for _ in range(3):
+        await env.step()
+    for _ in range(30):
+        await env.step()
+        assert int(dut.tx_rw_idle.value) == 0, f"cycle {env.cycle}: idle with completions held"
+
+    env.down = True
+    env.link_up = False
+    emptied = None
+    risen = None
+    for _ in range(600):
+        await env.step()
+        idle = int(dut.tx_rw_idle.value)
+        if env.rw_headers or env.rw_rows.rows:
+            assert not idle, f"cycle {env.cycle}: idle while completions of the drop are still draining"
+            continue
+        if emptied is None:
+            emptied = env.cycle
+        if risen is None:
+            if idle:
+                risen = env.cycle
+            else:
+                assert env.cycle - emptied <= 8, "not idle 8 cycles after the last row was taken"
+        else:
+            assert idle, f"cycle {env.cycle}: idle fell again with nothing shown"
+            if env.cycle - risen >= 10:
+                break
+    assert risen is not None, "not idle after the drop drained"
+    dut._log.info("rewriter part idle in cycle %d", risen)
+
+    env.down = False
+    env.link_up = True
+    env.ready_prob = 1.0
+    for queue in env.expect.values():
+        queue.clear()
+    env.errors.clear()
+    await env.step(4)
+    for index in range(10):
+        env.add_completion(0x4, payload(rng, 3 + index), tag=index)
+        await env.step(rng.randint(0, 3))
+    await drain(env)
+
+
+@cocotb.test()
 async def test_split_on_one_header_credit(dut):
     """A 512-byte write cut in four at a max payload of 128 bytes, one posted header credit returned
     late, then a short unaligned write and two reads behind it"""
