@@ -267,6 +267,13 @@ only rows that are valid leave. Rows of one completion follow its
 header's order, and a completion has ``((lower_addr mod 64) + 4 * length + 63) / 64``
 rows.
 
+The egress fetches every row it is shown into its own buffer, whether or not it has the
+row's header yet. We therefore show a row only once its header is in the header queue. A
+count of the rows owed by queued headers rises with each data header and falls with each
+row taken, and the row valids are flops loaded from the queue's next state and that count.
+The rows of a header pushed in cycle t are counted from cycle t + 1, which is before they can
+be in the queue unless they were read ahead of their header.
+
 The completions of the atomic engine wait in two flop entries in the rewriter, so
 the ready toward the engine comes from a flop, and they take the piece stage when the
 tracker has no command for it, or every other time when both wait. Entries that wait
@@ -354,7 +361,8 @@ pace and it is reported as read, so the tracker frees its tag exactly as before.
 the rows that belong to headers already queued enter the row queue, since the egress
 drains those with their headers. Rows read ahead of their headers before the discard
 started are already in the row queue, behind every row that a header owns, and they
-are trimmed from its tail a cycle later. For example, a 512-byte piece with Max_Payload_Size
+are trimmed from its tail a cycle later. They were never shown to the egress, so they are
+all still there. For example, a 512-byte piece with Max_Payload_Size
 256 that has pushed its first header and read five rows when the side goes down keeps
 rows 0 to 3, has row 4 trimmed and reads rows 5 to 7 without queueing them. Because
 the marks stay with the commands, a command of the old link is discarded even when it

@@ -73,6 +73,10 @@ of each source carries the rows of its completions in header order.
    * - ``tx_lcq_idle``
      - 1
      - the egress holds no local completion header or row (Local completer)
+   * - ``tx_rw_idle``
+     - 1
+     - the egress holds no rewriter completion header or row, from a register built like
+       ``tx_lcq_idle``
 
 The rewriter's ports (``rw_tx_cpl_valid``, ``rw_tx_cpl``, ``tx_rw_cpl_ready``, ``rw_tx_row_valid``,
 ``rw_tx_row``, ``tx_rw_row_pop``) have the same shape, and so does the crossing posted source's
@@ -286,7 +290,10 @@ dropped. Its readies are registers, so they can still be high in the first down 
 flushing queue shows nothing and ignores them. ``tx_posted_sent`` follows ``oq_tx_seq_count``
 of the far queue, and the next two expected sequence numbers follow ``oq_tx_seq_next`` and
 ``oq_tx_seq_after``, so they agree again when the side comes back. ``tx_err_idle`` is high when no
-TLP is open in the scheduler or at the port and the beat queue is empty.
+TLP is open in the scheduler or at the port and the beat queue is empty. ``tx_rw_idle`` is high when
+the rewriter's head queue and fetch buffer are empty, nothing entered either in the cycle before,
+and no rewriter completion is open or being drained. The rewriter folds it into its own flush, so
+the side stays down until the completions of the old link have left the egress as well.
 
 Unit boundary
 -------------
@@ -311,7 +318,7 @@ decision, at its end. The table lists the ports toward the other units.
    * - ``tx_oq_row_pop``, ``tx_rw_row_pop``, ``tx_lcq_row_pop``
      - out
      - register of the fetch buffer
-   * - ``tx_posted_sent``, ``tx_lcq_idle``
+   * - ``tx_posted_sent``, ``tx_lcq_idle``, ``tx_rw_idle``
      - out
      - register
    * - ``tx_err_idle``
@@ -378,8 +385,8 @@ is down, as the far ordering queue does while it flushes. The down state follows
 
 The bound checker asserts the new handshakes: a head queue's ready only with room, a row pop of
 two only with room for two, two rows given in a cycle all in the buffer in the next one, no posted
-row pop from the second down cycle on, and ``tx_lcq_idle`` only with no local completion header,
-row or open TLP in the egress. The local completer's checker asserts that the egress is shown only
+row pop from the second down cycle on, ``tx_lcq_idle`` only with no local completion header,
+row or open TLP in the egress, and ``tx_rw_idle`` likewise for the rewriter's. The local completer's checker asserts that the egress is shown only
 rows it is owed and that the flush is reported only after ``tx_lcq_idle``.
 
 .. list-table::
@@ -464,6 +471,10 @@ rows it is owed and that the flush is reported only after ``tx_lcq_idle``.
      - a drop while the controller stalls and every fetch buffer is full: the posted rows are
        dropped and never popped while down, the completion rows are drained, ``tx_lcq_idle`` is
        high, then fresh traffic follows
+   * - ``test_rw_idle_through_drop``
+     - six rewriter completions held by a stalled controller, their rows six cycles late: ``tx_rw_idle``
+       stays low while any of them is held or draining after a drop, rises within 8 cycles of the
+       last row and stays high, then fresh completions follow
    * - ``test_split_on_one_header_credit``
      - a 512-byte write cut in four at a max payload of 128 bytes on one posted header credit
        returned late, with its rows together and one and three cycles apart, and a short write and
