@@ -375,16 +375,19 @@ cycle in which
 
 * the header queue and the row queue are empty,
 * no row that will be queued is in the read pipe,
-* the abort output is empty, and
+* the abort output is empty,
 * the piece stage can queue nothing more: it is empty, its rows go to the engine, or it is
-  discarded and has read every row of its queued headers.
+  discarded and has read every row of its queued headers, and
+* the egress reports ``tx_rw_idle``, that it holds no header or row of ours and has no
+  completion of ours open or draining.
 
-The queue counts are taken before the egress's pops of that cycle. A header or row that the
-egress takes in cycle t therefore keeps the flag low in cycle t + 1, when the egress holds it
-in its own flops. Once high, the flag stays high for as long as the side is down, because
-nothing loaded while down is ever queued. It rises in bounded time: the egress keeps taking
-headers and rows while the side is down and drops them, and the discarded piece reads the
-rows of its queued headers at the usual pace. For example, four completions of 256 bytes
+The queue counts are taken before the egress's pops of that cycle, and ``tx_rw_idle`` counts
+what the egress took in the cycle before it. A header or row handed over in cycle t is
+therefore seen by one of them in every cycle until the egress has dropped it. Once high, the
+flag stays high for as long as the side is down, because nothing loaded while down is ever
+queued. It rises in bounded time: the egress keeps taking headers and rows while the side is
+down and drops them, and the discarded piece reads the rows of its queued headers at the
+usual pace. For example, four completions of 256 bytes
 and eight rows queued behind an egress that takes nothing hold the side down for as long as
 the egress stalls, and the flag rises within 40 cycles once the egress takes headers and
 rows again (``test_requester_down_held_headers``). An orphaned piece still reports its rows
@@ -529,6 +532,9 @@ it, and the budgets themselves are in the constraints.
    * - ``rw_err_flush_done``
      - rewriter to error unit
      - leaves a flop
+   * - ``tx_rw_idle``
+     - egress to rewriter
+     - leaves a flop, enters the flush flop
 
 Configuration reaches the sub-units from the path's own registers. The row of an engine read
 is registered in the rewriter, and the engine registers only the value it takes out of it.
