@@ -15,7 +15,8 @@ module edy_np_pick #(
     input  logic [      N-1:0] pick_request,
     input  logic               pick_take,
     output logic               pick_valid,
-    output logic [INDEX_W-1:0] pick_index
+    output logic [INDEX_W-1:0] pick_index,
+    output logic               pick_any
 );
 
   localparam int unsigned N_GROUP = N / GROUP;
@@ -58,6 +59,9 @@ module edy_np_pick #(
   end
 
   assign pick_valid = (group_hot & group_live) != '0;
+
+  // Some request was registered, whether or not it is still live
+  assign pick_any = group_any_q != '0;
 
   // Next summaries without the index taken now
   always_comb begin

@@ -96,6 +96,14 @@ module edy_np_serve
   logic                                      svc_pick_valid;
   logic      [TAG_IDX_W-1:0]                 svc_pick_tag;
   logic                                      svc_take;
+  logic      [    N_TAG-1:0]                 end_request;
+  logic      [    N_TAG-1:0]                 land_request;
+  logic                                      end_pick_valid;
+  logic      [TAG_IDX_W-1:0]                 end_pick_tag;
+  logic                                      end_pick_any;
+  logic                                      land_pick_valid;
+  logic      [TAG_IDX_W-1:0]                 land_pick_tag;
+  logic                                      end_first;
   logic      [          1:0]                 abt_pick_valid;
   logic      [          1:0][HALF_IDX_W-1:0] abt_pick_index;
   logic      [          1:0]                 abt_take;
@@ -135,19 +143,44 @@ module edy_np_serve
       svc_request[t] = tag_alloc_q[t] && tag_head_q[t] && !tag_served_q[t] &&
                        (tag_landed_q[t] || tag_ended_q[t] || tag_head_discard_q[t]) &&
                        !abortable[t] && !in_service[t];
+      end_request[t] = svc_request[t] && tag_ended_q[t];
+      land_request[t] = svc_request[t] && !tag_ended_q[t];
     end
   end
+
+  // Ended pieces are picked ahead of the others, because a picker that takes the lowest tag
+  // would otherwise keep a timed-out read waiting behind every lower tag that lands. The
+  // choice reads only the end picker's registered flags, so the record address stays off
+  // the request check. An end whose request dropped meanwhile costs the service a cycle.
+  edy_np_pick #(
+      .N(N_TAG)
+  ) u_end_pick (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pick_request(end_request),
+      .pick_take   (svc_take && end_first),
+      .pick_valid  (end_pick_valid),
+      .pick_index  (end_pick_tag),
+      .pick_any    (end_pick_any)
+  );
 
   edy_np_pick #(
       .N(N_TAG)
   ) u_svc_pick (
       .clk         (clk),
       .rst_n       (rst_n),
-      .pick_request(svc_request),
-      .pick_take   (svc_take),
-      .pick_valid  (svc_pick_valid),
-      .pick_index  (svc_pick_tag)
+      .pick_request(land_request),
+      .pick_take   (svc_take && !end_first),
+      .pick_valid  (land_pick_valid),
+      .pick_index  (land_pick_tag),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pick_any    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  assign end_first      = end_pick_any;
+  assign svc_pick_valid = end_first ? end_pick_valid : land_pick_valid;
+  assign svc_pick_tag   = end_first ? end_pick_tag : land_pick_tag;
 
   // The picked tag is read whether or not the look stage can take it this cycle, so the
   // bank address never waits for the rewriter's ready
@@ -306,7 +339,10 @@ module edy_np_serve
         .pick_request(request),
         .pick_take   (abt_take[h]),
         .pick_valid  (abt_pick_valid[h]),
-        .pick_index  (abt_pick_index[h])
+        .pick_index  (abt_pick_index[h]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .pick_any    ()
+        /* verilator lint_on PINCONNECTEMPTY */
     );
 
     // Like the service, the lane reads its candidate before it knows it can take it. After

@@ -379,7 +379,10 @@ module edy_np_split
       .pick_request(alloc_request),
       .pick_take   (pick_take),
       .pick_valid  (pick_valid),
-      .pick_index  (pick_tag)
+      .pick_index  (pick_tag),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pick_any    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // A held tag past 255 is given back when 10-bit tags are turned off

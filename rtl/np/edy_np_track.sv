@@ -412,7 +412,10 @@ module edy_np_track
       .pick_request(tag_quiet & tag_lock_q),
       .pick_take   (lock_take),
       .pick_valid  (lock_pick_valid),
-      .pick_index  (lock_pick_tag)
+      .pick_index  (lock_pick_tag),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pick_any    ()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // A native atomic that ends in the splitter without a tag releases at once
@@ -511,9 +514,11 @@ module edy_np_track
           tag_quar_q[t] <= tag_quar_q[t] + 2'd1;
         end
 
-        // Ageing of waiting pieces
-        if (age_tick_q && tag_alloc_q[t] && !tag_served_q[t] && !tag_landed_q[t] &&
-            !tag_ended_q[t] && tag_far_open_q[t]) begin
+        // Ageing of pieces not yet handed on. A read that landed but still waits here at its
+        // expiry ends as well, because a request is timed wherever it waits in the bridge. An
+        // atomic keeps its result once it has arrived, because the far side performed it.
+        if (age_tick_q && tag_alloc_q[t] && !tag_served_q[t] && !tag_ended_q[t] &&
+            (tag_landed_q[t] ? !(tag_info_q[t].atomic || tag_info_q[t].engine) : tag_far_open_q[t])) begin
           tag_age_q[t] <= tag_age_q[t] + 1'b1;
           if (tag_age_q[t] + 1'b1 >= AGE_EXPIRED) begin
             tag_ended_q[t]      <= 1'b1;
