@@ -166,6 +166,8 @@ module edy_cpl_rewrite_chk
   // still in the queue
   a_trim_held :
   assert property (@(posedge clk) disable iff (!armed) row_trim <= row_count);
+  a_rows_owed_bound :
+  assert property (@(posedge clk) disable iff (!armed) rows_owed <= 8'(8 + SLOT_ROWS + 1));
   // With no piece and no row on its way, every row owed by a queued header is in the queue
   a_rows_owed :
   assert property (@(posedge clk) disable iff (!armed)

@@ -228,7 +228,9 @@ module edy_cpl_rows
   // A row is shown to the egress only once its header is queued. The egress fetches every
   // row it is shown, and a row read ahead of its header must still be here if a drop of
   // the requester trims it. The rows of a header queued in this cycle are counted from the
-  // next, which delays only a row that was read ahead.
+  // next, which delays only a row that was read ahead. The count stays below 19: rows owed
+  // but not yet taken are in this queue (8), in the read pipe (1) or not yet read, and only
+  // the piece in progress has rows not yet read (9 at most, since no piece passes 512 bytes).
   assign owed_left = owed_q - OWED_W'(row_taken[0]) - OWED_W'(row_taken[1] && row_taken[0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
