@@ -1,6 +1,6 @@
 """Reference model of the read path: request splitting, far completer and requester-side checks."""
 
-from np_pack import CPL_SC
+from np_pack import CPL_CA, CPL_SC
 
 
 def memory_byte(address):
@@ -101,6 +101,8 @@ class RequestCheck:
         self.expect_status = expect_status
         self.status_at = status_at
         self.poisoned_from = poisoned_from
+        # A read that may time out while it waits in the bridge ends with CA after any amount
+        self.abort_anywhere = False
         self.received = 0
         self.done = False
         self.done_cycle = None
@@ -127,7 +129,9 @@ class RequestCheck:
         if hdr["byte_count"] != expected_bc:
             self.errors.append(f"{name}: byte count {hdr['byte_count']}, expected {expected_bc}")
         if hdr["cpl_status"] != CPL_SC:
-            if self.expect_status == CPL_SC or self.received != self.status_at:
+            if self.abort_anywhere and hdr["cpl_status"] == CPL_CA:
+                pass
+            elif self.expect_status == CPL_SC or self.received != self.status_at:
                 self.errors.append(f"{name}: status {hdr['cpl_status']} after {self.received} bytes, "
                                    f"expected {self.expect_status} after {self.status_at}")
             elif hdr["cpl_status"] != self.expect_status:

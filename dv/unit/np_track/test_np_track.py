@@ -1,6 +1,7 @@
 """Unit tests of the tracker and completion rewriter against the read path model."""
 
 import os
+import random
 import re
 from pathlib import Path
 
@@ -350,6 +351,72 @@ async def test_expired_behind_held_splitter(dut):
     bench.np_ready_prob = 1.0
     assert await bench.run_until(bench.all_done, 3000), "held reads did not finish"
     assert len(events_of(bench, ERR_CPL_TIMEOUT)) == len(expired), "timeouts not logged once each"
+    bench.finish()
+
+
+@np_test
+async def test_timeout_not_behind_landings(dut):
+    """A read whose second piece times out is answered within 64 cycles of its expiring tick,
+    although 28 reads on lower tags land just before that tick. Those expire in the same tick,
+    so each is either forwarded or ends with Completer Abort, and every one of them within 64
+    cycles as well."""
+    bench = Bench(dut, seed=5, n_tag=N_TAG)
+    await bench.reset()
+    bench.timeout_us = 1
+    rng = random.Random(3)
+    held = []
+    ticks = []
+
+    # Start right after an age tick, so every request ages from the same interval
+    while not ticks:
+        await bench.step()
+        if int(dut.trk_oq_age_tick.value):
+            ticks.append(bench.cycle)
+    fillers = [bench.add_read(0x4000_0000 + index * 0x1000, 128, bridge_status=True) for index in range(28)]
+    for ident in fillers:
+        bench.checks[ident].abort_anywhere = True
+    victim = bench.add_read(0x5000_0000, 256, expect_status=CPL_CA, status_at=512, bridge_status=True)
+
+    # The victim's first piece is answered whole and its second never. Each filler is answered
+    # on its RCB but for its last completion, which is held back.
+    def policy(piece):
+        if piece["ident"] == victim:
+            if piece["index"] == 0:
+                return [(3, completion_tlp(piece, cpl)) for cpl in model.completer_split(piece, 64, "whole", rng)]
+            return []
+        plan = model.completer_split(piece, 64, "rcb", rng)
+        held.append((piece, completion_tlp(piece, plan[-1])))
+        return [(4 + index, completion_tlp(piece, cpl)) for index, cpl in enumerate(plan[:-1])]
+
+    bench.far_policy = policy
+    bench.finished_marker = lambda tlps, piece: None
+    accept = None
+    released = False
+    for _ in range(3000):
+        await bench.step()
+        check = bench.checks[victim]
+        if accept is None and getattr(check, "accept_cycle", None) is not None:
+            accept = check.accept_cycle
+            ticks = []
+        if accept is not None and int(dut.trk_oq_age_tick.value):
+            ticks.append(bench.cycle)
+        # The held completions land two per beat, 10 to 25 cycles before the victim expires
+        if len(ticks) == 8 and not released and bench.cycle >= ticks[7] + 40:
+            for index, (piece, tlp) in enumerate(held):
+                tlp["finishes"] = piece
+                bench.schedule(1 + index // 2, tlp)
+            released = True
+        if check.done and all(bench.checks[ident].done for ident in fillers):
+            break
+    check = bench.checks[victim]
+    assert len(ticks) > 8 and check.done, f"victim not answered, age ticks {ticks}"
+    waited = check.done_cycle - ticks[8]
+    last = max(bench.checks[ident].done_cycle for ident in fillers) - ticks[8]
+    aborted = sum(bench.checks[ident].received < bench.checks[ident].total for ident in fillers)
+    dut._log.info("victim answered %d cycles after its expiring tick, the last other read %d, "
+                  "%d of them with Completer Abort", waited, last, aborted)
+    assert waited <= 64, f"victim answered {waited} cycles after its expiring tick"
+    assert last <= 64, f"another read answered {last} cycles after the expiring tick"
     bench.finish()
 
 
