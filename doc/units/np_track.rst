@@ -312,6 +312,13 @@ counted, and a piece issued with the tick that expires its request ends at
 once. A request that arrives already expired, or that expires while it
 waits for tags, is answered without a tag.
 
+A piece keeps ageing after it has landed, until it is handed to the rewriter, because the
+interface specification times a request wherever it waits in the bridge. A read whose data
+landed but still waits behind other reads at its expiry therefore ends with Completer Abort
+for its remaining bytes, and its rows are never read. Atomics are the exception: once the
+result of a native or emulated atomic has arrived, the far side has performed it, so it is
+passed on however late.
+
 A request can also expire in the input buffer while the splitter is held on
 the request ahead of it, because the far egress takes none of its pieces (no
 non-posted credit from the far host) or no tag is free. Requests can reach us
@@ -424,6 +431,17 @@ status completion from the far host (it keeps its stamp), a timeout (it is
 logged) and a tagless abort for the rest of a request after a served piece. A piece sitting in a service
 stage is hidden from the other pickers, and the splitter does not link a new
 piece to one that any stage holds.
+
+The service has two pickers, one over the ended pieces and one over the landed and dropped
+ones, and it takes from the first whenever that picker has registered a candidate. With a
+single picker of the lowest tag, and with landed pieces that no longer aged, a timed-out read
+on a high tag waited behind every lower tag that landed, each of them forwarded first. For
+example, with 28 reads of 512 bytes on tags 0 to 27 that land just before a read on tags 28
+and 29 expires, the tracker's checker found that read still unanswered 64 cycles after its
+expiring tick. Ends of one read still follow its earlier completions, because only the head
+of a chain is a candidate. The choice reads only the end picker's registered flags, so the
+record RAM's address stays off the request check, and an end candidate whose request dropped
+meanwhile costs the service one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -550,7 +568,7 @@ Results
    * - Measure
      - Result
    * - unit tests (``make -C dv/unit/np_track``)
-     - 25 of 25 pass with 256 tags, 10 of 10 with 32, 12 of 12 with 512
+     - 28 of 28 pass with 256 tags, 11 of 11 with 32, 13 of 13 with 512
    * - full table toward a side that goes down, last abort after the down event
      - 133 cycles with 256 tags, 261 cycles with 512 tags (target 400)
    * - the same with every lock entry held by an unanswered atomic and the side queue full
