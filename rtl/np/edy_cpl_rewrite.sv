@@ -240,6 +240,7 @@ module edy_cpl_rewrite
   logic                               cmd_accept;
   rw_cmd_t                            engine_cmd;
   logic                               engine_load;
+  logic                               engine_end;
   logic                               engine_turn_q;
   logic                               piece_engine_q;
   logic                               piece_to_engine_q;
@@ -322,7 +323,7 @@ module edy_cpl_rewrite
   assign frag_conflict = frag_valid_q && (cmd.action == ACT_FORWARD) &&
                          ((cmd.head_frag && !frag_tail_q) || (cmd.tail_frag && frag_tail_q));
   assign cmd_accept = cmd_valid && (!piece_valid_q || piece_done) && !frag_conflict &&
-                      !(engine_turn_q && engine_valid);
+                      !(engine_valid && (engine_turn_q || engine_end));
   assign cmd_load = cmd_accept;
 
   // Rows read, reported from a flop a cycle late, which only holds the tag a cycle longer
@@ -365,9 +366,13 @@ module edy_cpl_rewrite
   assign rw_atm_cpl_ready = engine_buf_room_q;
 
   // Engine completions take the piece stage when the tracker has nothing for it, or
-  // every other time both wait, so a stream of read data cannot hold them back for long
+  // every other time both wait, so a stream of read data cannot hold them back for long.
+  // One without data goes first whenever it waits. A far side's drop ends every atomic of
+  // the engine with Completer Abort, and each takes the piece stage for a single header, so
+  // a full engine answers in about as many cycles as it holds atomics.
+  assign engine_end  = engine_cpl.status != CPL_SC;
   assign engine_load = engine_valid && !err_rw_req_down && (!piece_valid_q || piece_done) &&
-                       (!cmd_valid || engine_turn_q);
+                       (!cmd_valid || engine_turn_q || engine_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
