@@ -276,7 +276,13 @@ be in the queue unless they were read ahead of their header.
 
 The completions of the atomic engine wait in two flop entries in the rewriter, so
 the ready toward the engine comes from a flop, and they take the piece stage when the
-tracker has no command for it, or every other time when both wait. Entries that wait
+tracker has no command for it, or every other time when both wait. An engine completion
+without data (a Completer Abort or a status of the far host) goes ahead of the tracker's
+commands whenever it waits, and holds the piece stage for a single header. When the far side
+drops, every atomic of the engine ends with Completer Abort, and the last of them therefore
+waits for the piece in progress (at most nine rows) and then for one cycle per abort ahead of
+it, as long as the egress takes the headers. Before, the aborts alternated with the tracker's
+pieces, so with 64 lock entries a full engine could wait behind 64 forwarded pieces. Entries that wait
 while the requester is down are dropped, as the engine drops its own (see Ending a read
 early).
 
