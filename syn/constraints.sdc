@@ -221,12 +221,14 @@ proc is_controller_port {name} {
 # row names and that is not a controller port gets the controller's budget
 # and a message, so that a new interface is seen.
 set data_inputs [all_inputs -no_clocks]
+set unit_inputs {}
 set unit_outputs {}
 set controller_outputs {}
 foreach port $data_inputs {
   set name [port_base_name $port]
   if {[info exists input_share($name)]} {
     set delay [expr {round(($input_share($name) + $route_share) * $clk_period)}]
+    lappend unit_inputs $port
   } else {
     if {![is_controller_port $name] && ![info exists unnamed($name)]} {
       puts "constraints: input $name has no interface row, timed as a controller port"
@@ -270,6 +272,16 @@ if {[llength $unit_outputs]} {
 }
 if {[llength $controller_outputs]} {
   set_output_delay -min -20 {*}$port_clock $controller_outputs
+}
+
+# Hold of pass-through bits
+# A unit input that reaches a unit output without a flop already changes no
+# earlier than the 25 ps its own driver was held to, so the receiver's rule is
+# met and the path is left out of hold. Paths into and out of flops keep their
+# hold checks. An empty list would widen the exception to every path, hence
+# the guard.
+if {[llength $unit_inputs] && [llength $unit_outputs]} {
+  set_false_path -hold -from $unit_inputs -to $unit_outputs
 }
 
 # Reset
