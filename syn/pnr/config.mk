@@ -26,7 +26,10 @@ export PLACE_DENSITY = 0.65
 # Hold repair after the clock tree and after global routing aims at 10 ps of
 # hold slack instead of none, because it times with estimated wires and the
 # routed ones can come out faster.
-export HOLD_SLACK_MARGIN = 10
+# The ordering queue's inputs from translation came out 14 ps faster once
+# routed and missed hold at WC by 3.8 ps, so that unit aims at 20 ps.
+HOLD_MARGIN_edy_ord_queue = 20
+export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(PNR_TOP)),10)
 
 # Hooks of the flow
 PNR_CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
