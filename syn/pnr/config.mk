@@ -35,6 +35,9 @@ export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(PNR_TOP)),10)
 PNR_CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)/hold.tcl
 
+# Pin groups of a unit, where one is given
+export IO_CONSTRAINTS = $(wildcard $(PNR_CONFIG_DIR)/pins_$(PNR_TOP).tcl)
+
 # The reset is timed from placement on, once its buffer tree exists
 export RESET_TREE_BUILT = 1
 
