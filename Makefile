@@ -227,7 +227,8 @@ PNR_PARAMS_edy_np_track := N_TAG=256 N_LOCK=32
 EQUIV_RESET_UNITS ?= edy_lock edy_atomic edy_cpl_rewrite edy_np_track
 # Core utilization in percent. The register file, the split, the parser and
 # the egress need their die for their ports, and macros need room for their
-# halos. The tracker needs room for its routes.
+# halos. The tracker needs room for its routes, and so does the rewriter,
+# whose route between its 26 macros ended with shorts at 40%.
 PNR_UTILIZATION_DEFAULT := 55
 PNR_UTILIZATION_edy_regfile := 3
 PNR_UTILIZATION_edy_local_post_split := 1.5
@@ -237,7 +238,7 @@ PNR_UTILIZATION_edy_sync_mem := 35
 PNR_UTILIZATION_edy_ord_queue := 40
 PNR_UTILIZATION_edy_lock := 50
 PNR_UTILIZATION_edy_atomic := 50
-PNR_UTILIZATION_edy_cpl_rewrite := 40
+PNR_UTILIZATION_edy_cpl_rewrite := 30
 PNR_UTILIZATION_edy_np_track := 40
 
 # Units laid out at once, each on PNR_CORES cores, in the order of PNR_UNITS
