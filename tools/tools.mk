@@ -109,19 +109,7 @@ endef
 # list, so the macros' Liberty files stay out of the job. The checker wants its inputs one
 # folder below the folder it runs in. The units of EQUIV_RESET_UNITS are
 # compared from reset, with rst_n held low for EQUIV_RESET_CYCLES cycles first.
-# An X that the reference writes must be matched by the netlist for every value
-# it could take (golden_x: free), except in the units of EQUIV_X_ANY_UNITS,
-# where the netlist may give any value in its place (dont_care). The reference
-# also writes undriven nets and z as X, so such a unit fails if its findings
-# name either, to keep a wiring fault from passing as a don't-care.
 EQUIV_RESET_CYCLES ?= 2
-
-define equiv_x_any_check
-	if ! [ -s $$unit_dir/equiv/ref.findings ] || grep -E '^(undriven|z) ' $$unit_dir/equiv/ref.findings; then
-	  echo "no findings, or undriven nets or z in the reference" > $$unit_dir/equiv.log
-	  exit 1
-	fi
-endef
 
 define equiv_run
 	mkdir -p $$unit_dir/equiv/in
@@ -129,10 +117,8 @@ define equiv_run
 	cp -r $$unit_dir/synth/stages $$unit_dir/equiv/in/stages
 	$(GATESYN) ref --top $(PNR_TOP) $(addprefix -G ,$(PNR_PARAMS_$(PNR_TOP))) \
 	  $(addprefix --blackbox ,$(RAM_MACROS)) -o $$unit_dir/equiv/in/ref.v \
-	  --findings $$unit_dir/equiv/ref.findings \
 	  $$(grep -v '^[-+]' $(DESIGN_LIST)) $$(grep -v '^[-+]' $(MODEL_LIST)) \
 	  > $$unit_dir/equiv/ref.log 2>&1
-	$(if $(filter $(PNR_TOP),$(EQUIV_X_ANY_UNITS)),$(equiv_x_any_check))
 	# The stages name the RAM macros without defining them, and the checker
 	# skips every stage it cannot read, so each copy that names one gets the
 	# boxes appended
@@ -147,13 +133,22 @@ define equiv_run
 	  echo "verilog_design2_top: '$(PNR_TOP)'"
 	  echo "liberty_files: [$$(printf "'%s', " $(SYNTH_CELL_LIBS) | sed 's/, $$//')]"
 	  echo "mode: replace"
-	  echo "golden_x: $(if $(filter $(PNR_TOP),$(EQUIV_X_ANY_UNITS)),dont_care,free)"
+	  echo "golden_x: free"
 	  echo "coarse_cells: true"
 	  echo "clock: ['clk']"
 	  $(if $(filter $(PNR_TOP),$(EQUIV_RESET_UNITS)),echo "reset: {rst_n: 0}"; echo "reset_cycles: $(EQUIV_RESET_CYCLES)")
 	  echo "hints: ['in/stages']"
 	  echo "budget_wall_s: $(or $(EQUIV_BUDGET_$(PNR_TOP)),$(EQUIV_BUDGET))"
 	  echo "threads: $(EQUIV_THREADS)"
+	  echo "report_json: report.json"
 	} > $$unit_dir/equiv/job.yaml
-	(cd $$unit_dir/equiv && $(EQCHECK) --config job.yaml) > $$unit_dir/equiv.log 2>&1
+	status=0
+	(cd $$unit_dir/equiv && $(EQCHECK) --config job.yaml) > $$unit_dir/equiv.log 2>&1 || status=$$?
+	# A proof that does not pass ends its log with the points the checker
+	# left open, which tell where to look
+	if [ $$status -ne 0 ]; then
+	  $(PYTHON) -c 'import json, sys; report = json.load(open(sys.argv[1])); print(report["why"]); print(report["hints"])' \
+	    $$unit_dir/equiv/report.json >> $$unit_dir/equiv.log 2>&1 || true
+	fi
+	[ $$status -eq 0 ]
 endef
