@@ -225,12 +225,6 @@ PNR_PARAMS_edy_np_track := N_TAG=256 N_LOCK=32
 # registers of the routed netlist unpaired, and the checker asked for the
 # reset, so the proofs of its sub-units start from reset
 EQUIV_RESET_UNITS ?= edy_lock edy_atomic edy_cpl_rewrite edy_np_track
-# The rewriter's RTL gives X in dwords 5 and 6 of a row whose tail fragment
-# count is 6 or 7. The tracker's checker asserts that it never writes such a
-# count, but the unit alone can read one from its fragment RAM, and no netlist
-# matches every value of an X that reaches an output. Its proof therefore
-# takes an X of the RTL as any value the netlist gives.
-EQUIV_X_ANY_UNITS ?= edy_cpl_rewrite
 # Core utilization in percent. The register file, the split, the parser and
 # the egress need their die for their ports, and macros need room for their
 # halos. The tracker needs room for its routes.
