@@ -140,6 +140,15 @@ define equiv_run
 	  echo "hints: ['in/stages']"
 	  echo "budget_wall_s: $(or $(EQUIV_BUDGET_$(PNR_TOP)),$(EQUIV_BUDGET))"
 	  echo "threads: $(EQUIV_THREADS)"
+	  echo "report_json: report.json"
 	} > $$unit_dir/equiv/job.yaml
-	(cd $$unit_dir/equiv && $(EQCHECK) --config job.yaml) > $$unit_dir/equiv.log 2>&1
+	status=0
+	(cd $$unit_dir/equiv && $(EQCHECK) --config job.yaml) > $$unit_dir/equiv.log 2>&1 || status=$$?
+	# A proof that does not pass ends its log with the points the checker
+	# left open, which tell where to look
+	if [ $$status -ne 0 ]; then
+	  $(PYTHON) -c 'import json, sys; report = json.load(open(sys.argv[1])); print(report["why"]); print(report["hints"])' \
+	    $$unit_dir/equiv/report.json >> $$unit_dir/equiv.log 2>&1 || true
+	fi
+	[ $$status -eq 0 ]
 endef
