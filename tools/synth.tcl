@@ -2,6 +2,7 @@
 
 set top $env(SYNTH_TOP)
 set out $env(SYNTH_OUT)
+set started [clock seconds]
 
 # Libraries: cells first, because the first sets the time unit
 read_liberty {*}$env(SYNTH_LIBS)
@@ -59,7 +60,67 @@ dict for {name worst} $worst_by_port {
     report_checks -to $port -format end
   }
 }
+
+# Latest paths of the layout estimate, four of each kind
+puts "Paths of the layout estimate"
+report_estimate -path_count 4
+
+# Paths between units
+# A unit is the first u_* instance above a register or macro. The instances
+# named in SYNTH_UNIT_GROUPS hold units, so their u_* instances count apart
+# and their own registers form one more unit. For each unit we report the
+# worst path from it into any other.
+proc unit_of {name groups} {
+  set unit {}
+  set group top
+  set parts [split $name .]
+  set last [expr {[llength $parts] - 1}]
+  for {set index 0} {$index < $last} {incr index} {
+    set part [lindex $parts $index]
+    lappend unit $part
+    if {[string match u_* $part]} {
+      if {[lsearch -exact $groups $part] < 0} {
+        return [join $unit .]
+      }
+      set group [join $unit .]
+    }
+  }
+  return $group
+}
+
+if {[info exists env(SYNTH_UNIT_PATHS)] && $env(SYNTH_UNIT_PATHS) ne ""} {
+  set cells_by_unit [dict create]
+  foreach cell [concat [all_registers -cells] [get_cells -filter "is_macro==1" *]] {
+    dict lappend cells_by_unit [unit_of [get_full_name $cell] $env(SYNTH_UNIT_GROUPS)] $cell
+  }
+  puts "Units: [dict size $cells_by_unit]"
+  dict for {unit cells} $cells_by_unit {
+    puts "Unit $unit: [llength $cells] registers and macros"
+  }
+  dict for {unit cells} $cells_by_unit {
+    set others {}
+    dict for {other other_cells} $cells_by_unit {
+      if {$other ne $unit} {
+        lappend others {*}$other_cells
+      }
+    }
+    puts "Paths from unit $unit"
+    report_checks -from $cells -to $others -path_count 1 -format end
+  }
+  puts "Paths between units done"
+}
+
+# Time and memory of the whole run
+set status_file [open /proc/[pid]/status]
+set status [read $status_file]
+close $status_file
+if {![regexp {VmHWM:\s+(\d+)\s+kB} $status -> peak_kb]} {
+  error "peak memory not found in /proc/[pid]/status"
+}
+
 set summary [open $out/summary.txt w]
 puts $summary "worst setup slack (ps): [format %.1f [worst_slack -max]]"
 puts $summary "total negative slack (ps): [format %.1f [total_negative_slack -max]]"
+puts $summary "wall time (s): [expr {[clock seconds] - $started}]"
+puts $summary "peak memory (MB): [expr {$peak_kb / 1024}]"
 close $summary

@@ -73,14 +73,20 @@ SYNTH_CELL_LIBS = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
 SYNTH_MACRO_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(RAM_MACROS)))
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_EFFORT ?= medium
+# With SYNTH_UNIT_PATHS set, the run also reports the worst path from each
+# unit into another, and summary.txt gets the worst of them by ideal clocks
+# and by the layout estimate (tools/synth_summary.py reads them from the log).
 
 define synth_run
 	mkdir -p $(SYNTH_DIR)
 	SYNTH_LIBS='$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' SYNTH_TOP=$(SYNTH_TOP) \
 	  SYNTH_FILES=$(DESIGN_LIST) SYNTH_SDC=$(SDC) SYNTH_OUT=$(SYNTH_DIR) SYNTH_PARAMS='$(SYNTH_PARAMS)' \
 	  SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
+	  SYNTH_UNIT_PATHS='$(SYNTH_UNIT_PATHS)' SYNTH_UNIT_GROUPS='$(SYNTH_UNIT_GROUPS)' \
 	  $(GATESYN) tools/synth.tcl 2>&1 | tee $(SYNTH_DIR)/synth.log
 	grep -h '\[FLOW-040\]' $(SYNTH_DIR)/synth.log >> $(SYNTH_DIR)/summary.txt || true
+	$(PYTHON) tools/synth_summary.py $(if $(SYNTH_UNIT_PATHS),--unit-paths) \
+	  $(SYNTH_DIR)/synth.log >> $(SYNTH_DIR)/summary.txt
 	{ grep -ohE '^\s*fakeram7_[0-9x]+' $(SYNTH_DIR)/$(SYNTH_TOP).v || true; } | sort | uniq -c \
 	  | awk '{ print "macro " $$2 ": " $$1 }' >> $(SYNTH_DIR)/summary.txt
 	cat $(SYNTH_DIR)/summary.txt
