@@ -24,6 +24,10 @@ ELAB_DIR := $(BUILD)/elab
 # Synthesis of the whole design, or of one unit with SYNTH_TOP=edy_xlate and so on
 SYNTH_TOP ?= $(TOP)
 SYNTH_DIR := $(BUILD)/synth/$(SYNTH_TOP)
+# Paths between units are reported for the top level and the request path.
+# The request path's own instance holds units rather than being one.
+SYNTH_UNIT_PATHS ?= $(filter $(TOP) edy_np_path,$(SYNTH_TOP))
+SYNTH_UNIT_GROUPS := u_np_path
 
 # RAM macros that the RAM wrapper can pick
 RAM_MACROS := $(basename $(notdir $(wildcard rtl/sim/fakeram7_*.sv)))
