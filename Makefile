@@ -190,9 +190,11 @@ NETLIST_RUN = $(addprefix EDY_,$(NETLIST_PARAMS)) \
   SIM_COCOTB="$(SIM_COCOTB) $(SIM_GATE_OPTIONS)" SIM_COCOTB_ENV="$(SIM_COCOTB_ENV)" \
   $(PYTHON) dv/run/run.py --filelist $(CURDIR)/$(NETLIST_LIST) --bind ''
 
-# Synthesized again when the RTL, the constraints or the script are newer
+# Synthesized again when the RTL, the constraints or the script are newer,
+# without the paths between units, which take minutes and serve no test
 $(NETLIST): $(wildcard rtl/*/*.sv) $(SDC) tools/synth.tcl
-	$(MAKE) --no-print-directory synth SYNTH_DIR=$(NETLIST_DIR)/synth SYNTH_PARAMS='$(NETLIST_PARAMS)'
+	$(MAKE) --no-print-directory synth SYNTH_DIR=$(NETLIST_DIR)/synth SYNTH_PARAMS='$(NETLIST_PARAMS)' \
+	  SYNTH_UNIT_PATHS=
 
 $(CELL_MODELS): $(MAKEFILE_LIST)
 	mkdir -p $(NETLIST_DIR)
