@@ -24,6 +24,10 @@ ELAB_DIR := $(BUILD)/elab
 # Synthesis of the whole design, or of one unit with SYNTH_TOP=edy_xlate and so on
 SYNTH_TOP ?= $(TOP)
 SYNTH_DIR := $(BUILD)/synth/$(SYNTH_TOP)
+# Paths between units are reported for the top level and the request path.
+# The request path's own instance holds units rather than being one.
+SYNTH_UNIT_PATHS ?= $(filter $(TOP) edy_np_path,$(SYNTH_TOP))
+SYNTH_UNIT_GROUPS := u_np_path
 
 # RAM macros that the RAM wrapper can pick
 RAM_MACROS := $(basename $(notdir $(wildcard rtl/sim/fakeram7_*.sv)))
@@ -186,9 +190,11 @@ NETLIST_RUN = $(addprefix EDY_,$(NETLIST_PARAMS)) \
   SIM_COCOTB="$(SIM_COCOTB) $(SIM_GATE_OPTIONS)" SIM_COCOTB_ENV="$(SIM_COCOTB_ENV)" \
   $(PYTHON) dv/run/run.py --filelist $(CURDIR)/$(NETLIST_LIST) --bind ''
 
-# Synthesized again when the RTL, the constraints or the script are newer
+# Synthesized again when the RTL, the constraints or the script are newer,
+# without the paths between units, which take minutes and serve no test
 $(NETLIST): $(wildcard rtl/*/*.sv) $(SDC) tools/synth.tcl
-	$(MAKE) --no-print-directory synth SYNTH_DIR=$(NETLIST_DIR)/synth SYNTH_PARAMS='$(NETLIST_PARAMS)'
+	$(MAKE) --no-print-directory synth SYNTH_DIR=$(NETLIST_DIR)/synth SYNTH_PARAMS='$(NETLIST_PARAMS)' \
+	  SYNTH_UNIT_PATHS=
 
 $(CELL_MODELS): $(MAKEFILE_LIST)
 	mkdir -p $(NETLIST_DIR)
