@@ -1,5 +1,7 @@
 """Host A's reads and posted writes toward host B when link B drops for a moment."""
 
+import cocotb
+
 from env.controller import Policy
 from env.tlp_stream import FC_P
 from model import Kind, Tlp
@@ -139,6 +141,7 @@ class CompleterBounceBase(ReadBase):
         if hold_by == "ready" or down_cycles <= SLACK:
             ctl_b.tx_backpressure = Policy(self.rng, 1.0, 1)
         ctl_b.set_link(1)
+        probe = cocotb.start_soon(self.probe.wait_back())
         await self.env.engine.wait_until(lambda: self.cycle >= down + max(SLACK, down_cycles), None)
         self.let_go()
         self.completer.reads.clear()
@@ -151,7 +154,7 @@ class CompleterBounceBase(ReadBase):
             self.check_cut_read(tag, blocks[tag], down)
 
         # side B out of its down state
-        back, _ = await self.probe.wait_back()
+        back, _ = await probe
 
         # nothing of the old link reached host B after the drop
         late = []

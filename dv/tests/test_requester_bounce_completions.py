@@ -1,5 +1,7 @@
 """Completions of host A's long reads that are queued inside the bridge when link A drops."""
 
+import cocotb
+
 from env.controller import Policy
 from env.tlp_stream import FC_CPL
 from model import Tlp, mem_read
@@ -18,6 +20,7 @@ SLACK = 3
 OLD_FIRST_TAG = 600
 NEW_READ_BASE = 0x8_0000
 POLL_TAGS = range(960, 1024)
+LOCAL_SPAN = 0x4000
 
 
 def is_completion(item):
@@ -82,6 +85,7 @@ class RequesterBounceBase(ReadBase):
     host_options = {"a": {"max_payload": 2, "max_read_req": 5}, "b": {"max_payload": 2, "max_read_req": 2}}
     hold_by = "ready"
     completer_options = {}
+    local_reads = 0
     plan = []
 
     async def scenario(self):
@@ -92,6 +96,9 @@ class RequesterBounceBase(ReadBase):
         n_tag = self.env.params.n_tag
         await self.setup_reads(tags=n_tag, **self.completer_options)
         self.probe = DownStateProbe(self, "a")
+        if self.local_reads:
+            await self.env.hosts["a"].sync_write(0, bytes(self.rng.getrandbits(8) for _ in range(LOCAL_SPAN)))
+            await self.quiet()
         self.reads_per_round = min(4, n_tag * PIECE_BYTES // READ_BYTES)
         self.next_old_tag = OLD_FIRST_TAG
         self.next_block = 0
@@ -170,6 +177,14 @@ class RequesterBounceBase(ReadBase):
         first_rx = len(rx_b)
         self.hold()
         old_tags = self.long_reads()
+        for index in range(self.local_reads):
+            tag = self.next_old_tag
+            self.next_old_tag += 1
+            self.catcher.tags.add(tag)
+            self.catcher.got[tag] = []
+            offset = index * READ_BYTES % LOCAL_SPAN
+            self.send("a", mem_read(self.bar("a", 4) + offset, READ_BYTES, HOST_ID, tag), bar=4)
+            old_tags.append(tag)
 
         def entered():
             return sum(1 for item in rx_b[first_rx:] if is_completion(item))
@@ -182,7 +197,7 @@ class RequesterBounceBase(ReadBase):
 
         if isinstance(point, tuple):
             ok = await self.env.engine.wait_until(lambda: len(self.completer.reads) * PIECE_BYTES >=
-                                                  len(old_tags) * READ_BYTES and all_in(), 20000)
+                                                  self.reads_per_round * READ_BYTES and all_in(), 20000)
             assert ok, f"host B's completions never all entered the bridge ({entered()} did)"
             await self.cycles(60)
             self.let_go()
@@ -190,7 +205,7 @@ class RequesterBounceBase(ReadBase):
                 await self.cycles(point[1] - 1)
         else:
             chunk = 64 if self.completer.mode == "rcb" else PIECE_BYTES
-            total = len(old_tags) * READ_BYTES // chunk
+            total = self.reads_per_round * READ_BYTES // chunk
             need = max(1, int(total * point))
             ok = await self.env.engine.wait_until(lambda: entered() >= need, 20000)
             assert ok, f"only {entered()} of host B's {total} completions entered the bridge"
@@ -205,12 +220,13 @@ class RequesterBounceBase(ReadBase):
         if self.hold_by == "ready" and not isinstance(point, tuple) or down_cycles <= SLACK or after:
             ctl_a.tx_backpressure = Policy(self.rng, 1.0, 1)
         ctl_a.set_link(1)
+        probe = cocotb.start_soon(self.probe.wait_back())
         await self.env.engine.wait_until(lambda: self.cycle >= down + max(SLACK, down_cycles + after), None)
         self.let_go()
         self.log.info("%s: link A down in cycle %d, %d completions of host B in", name, down, entered())
 
         # side A out of its down state
-        back, last_down = await self.probe.wait_back()
+        back, last_down = await probe
         self.log.info("%s: the first STATUS read that found side A back entered %d cycles after the drop, the "
                       "last that found it down %s", name, back - down, None if last_down is None else last_down - down)
 
@@ -288,3 +304,14 @@ class RequesterBounceCompletionsStreamed(RequesterBounceBase):
     completer_options = {"mode": "rcb", "interleave": True}
     plan = [(2, 0.25, 1, 0), (2, 0.5, 1, 0), (2, 0.75, 1, 0), (2, 0.9, 1, 0), (1, 0.5, 1, 0), (2, 0.6, 4, 0),
             (2, 0.4, 1, 40)]
+
+
+@case("test_requester_bounce_completions_local", timeout_us=60000)
+class RequesterBounceCompletionsLocal(RequesterBounceBase):
+    """TX ready of side A held low with four 4 KiB reads of host A through the window and four
+    of the synchronization memory waiting toward it, so the egress holds completions of the
+    local completer as well as of host B when link A drops."""
+
+    local_reads = 4
+    plan = [(2, 1.0, 1, 0), (1, 1.0, 1, 0), (0, 1.0, 1, 0), (2, 0.5, 1, 0), (2, ("release", 2), 1, 0),
+            (2, ("release", 6), 1, 0), (1, ("release", 4), 1, 0), (2, 1.0, 4, 40)]
