@@ -40,8 +40,8 @@ class CompleterBounceBase(ReadBase):
         self.next_block = 0
         failures = []
         for number, (point, hold_by, down_cycles) in enumerate(self.plan):
-            name = (f"round {number}: pieces at host B {point}, writes held by {hold_by}, "
-                    f"{down_cycles} cycles down")
+            where = "queued at egress B" if point == "queued" else f"at host B with {point} of their pieces answered"
+            name = f"round {number}: reads {where}, writes held by {hold_by}, {down_cycles} cycles down"
             try:
                 await self.round(number, point, hold_by, down_cycles, name)
             except AssertionError as error:
