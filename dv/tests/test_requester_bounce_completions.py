@@ -72,15 +72,17 @@ class RequesterBounceBase(ReadBase):
     side A is slowed so the completions pile up inside the bridge. Link A then drops for a moment
     while they wait.
 
-    A round gives A's Max_Payload_Size code, the point of the drop, the cycles down and the cycles
-    of TX ready low after the return. The point is the share of host B's completions that have
+    A round gives A's Max_Payload_Size code, the point of the drop, the cycles down, the cycles of
+    TX ready low after the return and, optionally, the byte at which each read starts in its 4 KiB
+    block. The point is the share of host B's completions that have
     entered the bridge, or ("release", k): all have entered, and side A is let go k cycles before
     the drop, so the egress is busy sending when the link falls. A drop shorter than four cycles is
     always followed by ready low until the fourth cycle, because a TLP that starts before then
     belongs to the old link and the controller discards it.
 
     No completion of an old read may reach host A after the drop, new reads after the return get
-    their data, and at the end the tag table takes as many reads at once as it holds."""
+    their data, also on the tags of old reads, and at the end the tag table takes as many reads at
+    once as it holds."""
 
     host_options = {"a": {"max_payload": 2, "max_read_req": 5}, "b": {"max_payload": 2, "max_read_req": 2}}
     hold_by = "ready"
@@ -103,17 +105,19 @@ class RequesterBounceBase(ReadBase):
         self.next_old_tag = OLD_FIRST_TAG
         self.next_block = 0
         failures = []
-        for number, (mps, point, down_cycles, after) in enumerate(self.plan):
+        for number, (mps, point, down_cycles, after, *start) in enumerate(self.plan):
+            start = start[0] if start else 0
             if isinstance(point, tuple):
                 where = f"{point[1]} cycles after side A was let go"
             elif point:
                 where = f"once {point:.0%} of host B's completions entered"
             else:
                 where = "once the first of host B's completions entered"
-            name = (f"round {number}: MPS {128 << mps}, drop {where}, {down_cycles} cycles down, ready low "
-                    f"{after} cycles after the return, side A held by {self.hold_by}")
+            name = (f"round {number}: MPS {128 << mps}, reads from byte {start:#x} of their blocks, drop {where}, "
+                    f"{down_cycles} cycles down, ready low {after} cycles after the return, side A held by "
+                    f"{self.hold_by}")
             try:
-                await self.round(mps, point, down_cycles, after, name)
+                await self.round(mps, point, down_cycles, after, start, name)
             except AssertionError as error:
                 failures.append(f"{name}: {error}")
                 self.log.error("%s: %s", name, error)
@@ -155,19 +159,22 @@ class RequesterBounceBase(ReadBase):
         await self.env.quiesce(timeout=40000, credits=False)
         self.completer.reads.clear()
 
-    def long_reads(self):
+    def long_reads(self, start=0, reuse=()):
         tags = []
-        for _ in range(self.reads_per_round):
-            tag = self.next_old_tag
-            self.next_old_tag += 1
+        for index in range(self.reads_per_round):
+            if index < len(reuse):
+                tag = reuse[index]
+            else:
+                tag = self.next_old_tag
+                self.next_old_tag += 1
             self.catcher.tags.add(tag)
             self.catcher.got[tag] = []
-            self.issue(self.next_block * READ_BYTES, READ_BYTES, tag)
+            self.issue(self.next_block * READ_BYTES + start, READ_BYTES - start, tag)
             self.next_block = (self.next_block + 1) % (NEW_READ_BASE // READ_BYTES)
             tags.append(tag)
         return tags
 
-    async def round(self, mps, point, down_cycles, after, name):
+    async def round(self, mps, point, down_cycles, after, start, name):
         ctl_a = self.env.ctl["a"]
         self.set_mps(mps)
         await self.cycles(8)
@@ -176,7 +183,7 @@ class RequesterBounceBase(ReadBase):
         rx_b = self.scoreboard.rx_items["b"]
         first_rx = len(rx_b)
         self.hold()
-        old_tags = self.long_reads()
+        old_tags = self.long_reads(start)
         for index in range(self.local_reads):
             tag = self.next_old_tag
             self.next_old_tag += 1
@@ -246,8 +253,8 @@ class RequesterBounceBase(ReadBase):
                             f"(tag: byte count, cycles after the drop): {leaked}")
         self.completer.reads.clear()
 
-        # new reads are answered in full
-        new_tags = self.long_reads()
+        # new reads are answered in full, half of them on the tags of old ones
+        new_tags = self.long_reads(start, reuse=old_tags[:self.reads_per_round // 2])
         await self.wait_done(new_tags, timeout=20000)
         self.check_data(new_tags)
         self.completer.reads.clear()
@@ -274,14 +281,15 @@ class RequesterBounceCompletions(RequesterBounceBase):
     """TX ready of side A held low while host B answers four 4 KiB reads of host A in 512-byte
     completions, and link A drops for one or four cycles once the first, half or all of them
     have entered the bridge, or 1 to 12 cycles after ready was let go again, at
-    Max_Payload_Size 512, 256 and 128 on side A."""
+    Max_Payload_Size 512, 256 and 128 on side A. Three rounds start their reads 64 or 192 bytes
+    into the block, so the first piece of each read is short."""
 
     plan = [(2, 0.0, 1, 0), (2, 0.5, 1, 0), (2, 1.0, 1, 0), (2, 1.0, 4, 0), (2, 1.0, 1, 40), (1, 0.5, 1, 0),
             (1, 1.0, 1, 0), (0, 1.0, 1, 0), (0, 0.5, 4, 0),
             (2, ("release", 1), 1, 0), (2, ("release", 2), 1, 0), (2, ("release", 4), 1, 0),
             (2, ("release", 6), 1, 0), (2, ("release", 8), 1, 0), (2, ("release", 12), 1, 0),
             (1, ("release", 3), 1, 0), (1, ("release", 6), 1, 0), (0, ("release", 2), 1, 0),
-            (0, ("release", 5), 1, 0)]
+            (0, ("release", 5), 1, 0), (1, 1.0, 1, 0, 0x40), (2, ("release", 3), 1, 0, 0xC0), (0, 1.0, 1, 40, 0x40)]
 
 
 @case("test_requester_bounce_completions_credit", timeout_us=60000)
