@@ -5,7 +5,7 @@ module edy_np_end_chk
 #(
     parameter  int unsigned STALL_MAX = 3,
     parameter  int unsigned DRAIN_MAX = 8,
-    localparam int unsigned N_ARRIVAL = 32,
+    parameter  int unsigned N_ARRIVAL = 32,
     localparam int unsigned ID_W      = $clog2(N_ARRIVAL)
 ) (
     input logic clk,
@@ -268,13 +268,17 @@ module edy_np_end_chk
     end
   end
 
-  // The time bound's covers: a read answered in two completions and ends by timeout
+  // The time bound's covers: a read answered in two completions and ends by timeout, and with
+  // reads of two pieces, a read whose first piece was forwarded and whose rest ends by timeout
 `ifdef NP_END_BOUND
   always_comb begin
     if (rst_n) begin
       cover (cmd_end && cmd_full && part_q[trk_rw_cmd.slot[ID_W-1:0]]);
       cover (timeout_end != '0);
       cover (cmd_end && timeout_end[cmd_id] && trk_rw_cmd.action == ACT_END);
+`ifdef NP_END_PIECES
+      cover (cmd_end && timeout_end[cmd_id] && trk_rw_cmd.action == ACT_END && sent_q[cmd_id]);
+`endif
     end
   end
 `else
@@ -324,8 +328,15 @@ endmodule
 `define NP_END_DRAIN 8
 `endif
 
+// Runs with a few requests of the lock stage and no engine reads follow only the arrivals and
+// tracker tags they can use, which keeps the checker's state small
+`ifndef NP_END_ARRIVALS
+`define NP_END_ARRIVALS 32
+`endif
+
 bind edy_np_track edy_np_end_chk #(
-    .DRAIN_MAX(`NP_END_DRAIN)
+    .DRAIN_MAX(`NP_END_DRAIN),
+    .N_ARRIVAL(`NP_END_ARRIVALS)
 ) u_end_chk (
     .clk               (clk),
     .rst_n             (rst_n),

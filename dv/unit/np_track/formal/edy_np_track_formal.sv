@@ -9,10 +9,12 @@ module edy_np_track_formal
     parameter int unsigned       READY_GAP    = 2,
     parameter int unsigned       LCK_MAX      = 15,
     parameter int unsigned       ATM_MAX      = 15,
+    parameter bit                ATOMICS      = 1'b1,
     parameter logic        [2:0] READ_REQ_MAX = 3'd5,
     parameter int unsigned       READ_DW_MAX  = 1024,
     parameter int unsigned       READ_SPAN_DW = 2048,
     parameter int unsigned       CPL_TAG_W    = TAG_W,
+    parameter bit                CPL_FOREIGN  = 1'b1,
     parameter int unsigned       CPL_LEN_W    = 10,
     parameter int unsigned       CPL_COUNT_W  = 12
 ) (
@@ -152,6 +154,12 @@ module edy_np_track_formal
   logic      [       2:0] atm_dwords;
 
   assign lck_atomic = (lck_kind_pick != 2'd0);
+
+  // A native atomic is always one piece, so the runs about reads of several pieces may leave
+  // them out
+  always_comb begin
+    if (!ATOMICS) assume (!lck_atomic);
+  end
 
   always_comb begin
     lck_req                  = '0;
@@ -307,7 +315,8 @@ module edy_np_track_formal
     for (int s = 0; s < N_SLOT; s++) begin
       if (!cpl_data[s]) assume (!cpl_row[s] && (!cpl_valid[s] || cpl_eop[s]));
       assume (slot[s].info.hdr.tag < TAG_W'(N_TAG + 2));
-      assume (cpl_hdr[s].req_id == BRIDGE_BDF || cpl_hdr[s].req_id == REQUESTER_ID);
+      assume (cpl_hdr[s].req_id == BRIDGE_BDF ||
+              (CPL_FOREIGN && cpl_hdr[s].req_id == REQUESTER_ID));
     end
   end
 
