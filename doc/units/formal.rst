@@ -218,7 +218,7 @@ asserts only its own.
    * - a live request that has expired ends with no run of more than 3 stalled cycles
      - ``a_trk_end_in_time``
    * - a live request ends within a fixed number of cycles after the tick that expires it
-       (8 in the proof, 64 in the SVA)
+       (8 and 16 in the proofs, 41 in the SVA)
      - ``a_trk_end_by_bound``
 
 The SVA of the orphan rule sits at the rewriter's outputs in ``edy_np_track_chk``, where an
@@ -237,8 +237,8 @@ every K cycles and W things are handed on ahead of the request after it expires.
 within K (W + 1) (3 + 1) cycles of its expiry. The request expires at its ninth age tick after
 the ordering queue accepted it, and ticks come every eighth of the period T, so it ends within
 9T/8 + 4K (W + 1) cycles. For example, a lone request with the shortest timeout (533 cycles)
-and a rewriter that is always ready ends within 604 cycles, inside the specification's
-9T/8 + 64. The proof does not bound W.
+and a rewriter that is always ready ends within 604 cycles. The proof does not bound W, and
+neither does the tracker (see At real scale below).
 
 Full and cut-down runs
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -381,27 +381,77 @@ The cover run ``np_end_bound_cover`` (12 cycles, smtbmc with yices) reaches:
    * - a read ends with its data, forwarded whole after it came back in two completions
      - 9
 
-Reads of two pieces were tried too, with reads of up to 64 dwords that touch at most two
-128-byte lines (``READ_SPAN_DW``). The covers above and the end of a read in two pieces are
-reached there (the last in step 13), but the bound is not closed. A bound of 12 cycles fails in
-step 21, where the second piece of a read times out behind the first, which in turn waited
-behind the other read's piece, and every command waits for the rewriter. The stay after expiry
-grows there with the work ahead of the request, and no run deeper than 24 steps was made, so its
-worst case is not known.
+Reads of two pieces
+~~~~~~~~~~~~~~~~~~~
 
-The first run with reads of up to 64 dwords allowed any non-zero byte enables, as the parser
-passes them, and failed on a read of 33 dwords at 0x1FC with First BE 0011b and Last BE 0001b.
-Its byte count is 129 (first to last enabled byte), but its first piece, a single dword, is
-counted as a one-dword read of 2 bytes, so its two pieces carry 2 and 125 bytes. The forward of
-its last piece leaves 2 bytes owed, and the read never ends toward its requester. The interface
-specification makes such a request malformed (Classification and errors), so the fault is the
-parser's missing check. The wrapper now hands the tracker only contiguous enables in the time
-bound. With reads of one piece the case cannot arise.
+A second time-bound run (``np_end_bound_split``) lets each of the two reads be up to 64 dwords
+long, touching at most two 128-byte lines (``READ_SPAN_DW``), so a read is one or two pieces and
+the two reads hold up to four tags. To reach the depth this needs, the run leaves out what cannot
+add to the stay of a read in pieces. Native atomics are left out (``ATOMICS``), because an atomic
+is always one piece. Completions come only on tags 0 to 3 (``CPL_TAG_W`` of 2) and only with the
+bridge's requester ID (``CPL_FOREIGN``), because the others are just dropped and logged. The
+checker follows 4 arrivals instead of 32 (``NP_END_ARRIVALS``). Everything else is as free as in
+``np_end_bound``, including the far side going down and the requester side dropping.
 
-At real scale the bound checker holds the same property with the specification's 64 cycles, so
-``a_trk_end_by_bound`` fires when a live request is still open 64 cycles after the tick that
-expires it. That tick comes at most 9T/8 after the ordering queue accepted the request, so an
-end within 64 cycles of it is within the specification's 9T/8 + 64 cycles at the tracker.
+The longest stay after expiry is 16 cycles. With a bound of 15 the run fails in step 25, and with
+16 it holds through step 26, the last step of the proof at depth 27. In the worst case the first
+read (42 dwords at 0x234) takes tags 0 and 1 and the second read (36 dwords at 0x70) tags 2 and 3.
+The tick of step 8 expires the second read just as its second piece issues, so that piece ends at
+once, while the first pieces of both reads have landed. The service path takes the lowest tag
+first, so it hands on the first pieces of the first read and then of the second. The first
+read's second piece ends when the far side goes down, and as the lower tag it goes ahead of the
+expired read's Completer Abort. Each of the four commands waits 2 cycles for the rewriter, and the
+abort is taken in step 25, 16 cycles after the expiry. Every request that expires by step 8 is
+followed for its whole bound, the worst case included.
+
+The stay in both runs is the work that the service path hands on ahead of the expired request:
+its own earlier piece, which must go first, and any piece of another request on a lower tag
+that is ready by then. With two requests that is at most three commands, which is why the stay
+stops at 16, well inside the tracker's share of the specification's drain (41 cycles, see
+below). At real scale nothing bounds it.
+
+The cover run ``np_end_bound_split_cover`` (16 cycles, smtbmc with yices) reaches the three
+covers of ``np_end_bound_cover`` in the same steps (3, 7 and 9) and one more in step 12, a read
+of two pieces whose first piece was forwarded and whose rest ends with a Completer Abort after
+its expiry, with the far side up.
+
+The first run with reads of up to 64 dwords allowed any non-zero byte enables, and failed on a
+read of 33 dwords at 0x1FC with First BE 0011b and Last BE 0001b. Its byte count is 129 (first
+to last enabled byte), but its first piece, a single dword, is counted as a one-dword read of 2
+bytes, so its two pieces carry 2 and 125 bytes. The forward of its last piece leaves 2 bytes owed,
+and the read never ends toward its requester. The interface specification makes such a request
+malformed (Classification and errors), and the parser now refuses it, so both time-bound runs
+hand the tracker only the enables the parser passes. The safety runs still take any enables.
+
+At real scale
+~~~~~~~~~~~~~
+
+The specification counts its 9T/8 + 64 cycles at the ports, from a read's last dword to the
+first beat of its Completer Abort, so the tracker may only use what the units around it leave.
+A read starts to age when it is pushed into the crossing queue, up to 8 cycles after its last
+dword arrives, and a tick in those cycles is not counted. The end leaves the TX port 5 cycles
+after the rewriter takes it, and the abort of a read in several pieces can follow up to 9 rows
+of the piece before it. Counted from the cycle after the expiring tick, that leaves the tracker
+64 - 8 - 1 - 5 - 9 = 41 cycles. The bound checker ``edy_np_track_chk`` holds
+``a_trk_end_by_bound`` with this ``DRAIN_MAX``, for requests of every shape.
+
+The latencies were read in ``test_timeout`` with a probe that only prints, bound into the top
+level of a scratch build. The expiring tick came at most 6.75 cycles past 9T/8 after the read's
+last dword, and the first beat of the Completer Abort left 5 cycles after the rewriter took the
+end on the service path and 4 cycles on the abort path. All those reads were one piece, so the
+9 rows of an earlier piece (one row per cycle for a 512-byte piece) come from the rewriter's
+description, not from a run.
+
+The tracker itself does not keep an expired request within that share. A timed-out piece is
+answered on the service path, whose picker takes the lowest tag first, so every piece on a lower
+tag that lands while the expired request waits goes ahead of it, and so does every other timeout
+of the same tick. In a read path unit run outside the testbench (32 tags, a 1 us timeout), 28
+reads of 512 bytes whose last completions arrived 12 to 26 cycles before a two-piece read's
+expiring tick held that read's Completer Abort until 127 cycles after the tick, and
+``a_trk_end_by_bound`` fired even at its former limit of 64 cycles. In ``test_timeout`` 12 reads
+that expire with one tick end one per cycle, 3 to 14 cycles after it, so some 40 such reads
+would pass the share. This is a fault of the tracker against the interface specification
+(Completion timeout).
 
 What is proved of the invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -425,9 +475,12 @@ for the steps within its depth, counted from reset.
   rewriter and an abort path that are never held back for more than 2 cycles in a row, ticks
   every 5 cycles and two reads of one piece each, a request ends at most 8 cycles after it
   expired (``np_end_bound`` to 22 cycles), so within (9 - ``a``) x 5 + 8 cycles of its
-  acceptance with age ``a``. The bound at real scale follows from the stall property, as worked
-  out above. The SVA ``a_trk_end_by_bound`` and the top-level ``a_completion_in_time`` check
-  the whole bound in every simulation.
+  acceptance with age ``a``. With reads of up to two pieces and no native atomic it ends at
+  most 16 cycles after it expired (``np_end_bound_split`` to 27 cycles). At real scale no bound
+  is proved, and the tracker does not keep one (see At real scale above). The SVA
+  ``a_trk_end_by_bound`` checks the tracker's share of 41 cycles, and the top-level
+  ``a_completion_in_time`` the whole 9T/8 + 64 from the request path's input to the rewriter's
+  output, in every simulation.
 
 The time proof leaves everything around the tracker free. The far egress may hold requests
 back for the whole proof, completions may arrive on both lanes in every beat, and an age tick
@@ -447,9 +500,12 @@ proof. None of the tracker's properties has been made inductive. abc pdr ran for
 safety properties, cut down to two requests and an engine read, and proved none of them, and smtbmc
 with yices needed longer per step than abc bmc3 on both environments, so all runs are bounded and
 use bmc3. abc pdr also ran on the time bound's model for 16 minutes outside CI and stopped in frame
-9 without a proof. Induction by hand would need a measure of the work left ahead of every request
-in the tracker (its pieces, chain links, service stages and record RAM) tied to the checker's
-count, and was not tried.
+9 without a proof, and on the two-piece model for 25 minutes (about 10 minutes of its own time
+under load), where it stopped in frame 11. Induction by hand would first need every open request
+of the checker tied to where it sits in the tracker (input buffer, splitter, or tags whose record
+in the RAM carries its tag), and then a measure of the work left ahead of it (its pieces, chain
+links, service stages and the rewriter's ready gap) tied to the checker's count. That is more
+than a few invariants in the wrapper, and it was not tried.
 
 Results
 -------
@@ -553,6 +609,20 @@ Results
      - 12 cycles
      - all three covers reached
      - 122 s
+   * - ``np_end_bound_split``, an expired request ends within 16 cycles
+     - as above, reads of up to two pieces, no native atomic, completions on tags 0 to 3 with the
+       bridge's requester ID
+     - abc bmc3
+     - 27 cycles
+     - pass
+     - 619 s
+   * - ``np_end_bound_split_cover``, also a read of two pieces that ends by timeout after its
+       first piece was forwarded
+     - as above
+     - smtbmc yices
+     - 16 cycles
+     - all four covers reached
+     - 146 s
 
 The run times are those of ``make formal FORMAL_JOBS=2`` on the shared 8-core machine, under a
 load of about 20 from other jobs, and include yosys's preparation of each model. The whole target
@@ -565,6 +635,11 @@ The two time-bound runs were added later and timed with the tracker's eight proo
 22. The other six tracker proofs passed again in that run, in 117 to 364 s, so the figures are
 comparable with the rest of the table. The new proofs add about 11 minutes of proof time, and
 ``np_end_bound`` uses 43% of its limit.
+
+The two runs with reads of two pieces came last and were timed one at a time
+(``make formal FORMAL_PROOFS=<the .sby file> FORMAL_JOBS=1``) under a load of about 16.
+``np_end_bound_split`` uses 52% of its limit, and its last step alone took about 4 minutes, so a
+deeper run would not fit in CI.
 
 Every proof was also made to fail. Each change below was made in a scratch copy of the
 repository, and all but one made the proof fail with a counterexample.
@@ -644,9 +719,11 @@ repository, and all but one made the proof fail with a counterexample.
      - a bound of 7 cycles instead of 8
      - fails in step 13, the worst case above
    * - ``np_end_bound``
-     - reads of up to 64 dwords, byte enables as the parser passes them, a bound of 16 cycles
-       and 26 steps
+     - reads of up to 64 dwords, any non-zero byte enables, a bound of 16 cycles and 26 steps
      - fails in step 25, the read with holes in its enables above
+   * - ``np_end_bound_split``
+     - a bound of 15 cycles instead of 16
+     - fails in step 25, the worst case above
 
 The side-queue change survives because order within a line does not depend on which eligible slot
 goes first. A parked request waits on the slots of its line ahead of it, so it cannot become
@@ -663,16 +740,19 @@ The new assertions were run in simulation with the unit testbenches. The lock st
 8, 32 and 64 entries on Verilator, and at 8 entries on the simulator of the make include with no
 assertion reported. The egress tests pass on both simulators. The longest wait they produce is 8
 counted beats (with the limit lowered to 7 the assertion fires 6 times, at 8 never), one short of
-the 9-beat worst case that the prover found. The tracker's assertions pass in the read path unit
-tests at 32, 256 and 512 tags on Verilator and at 256 tags on the simulator of the make include
-(``make -C dv/unit/np_track sim-test``). With the stall limit lowered to 0, ``a_trk_end_in_time``
-fires in ``test_timeout_short`` on both. ``a_trk_end_by_bound`` passes in the read path unit tests
-at 32, 256 and 512 tags on Verilator (``make -C dv/unit/np_track``) and in the
-top-level modules ``test_timeout``, ``test_reads`` and ``test_linkdown`` (``make -C dv test``).
-With its limit lowered from 64 to 2 cycles it fires in ``test_timeout_short``. At the top level
-``a_trk_end_in_time`` fired in ``test_dr4_timeout_from_acceptance`` and
-``test_m4_late_completion_at_1us``, where a read was issued in the cycle of an age tick and timed
-out a tick late, until a piece counted the tick of its issue cycle. Note that a cocotb test on
+the 9-beat worst case that the prover found. The tracker's assertions passed in the read path
+unit tests at 32, 256 and 512 tags on Verilator and at 256 tags on the simulator of the make
+include (``make -C dv/unit/np_track sim-test``), the latter before ``a_trk_end_by_bound`` took
+its share of 41 cycles. With the stall limit lowered to 0, ``a_trk_end_in_time`` fires in
+``test_timeout_short`` on both. With the share of 41 cycles, ``a_trk_end_by_bound`` passes in the
+read path unit tests at 32, 256 and 512 tags on Verilator (``make -C dv/unit/np_track``, 10, 26
+and 12 tests) and in the top-level modules ``test_timeout`` (5 tests) and ``test_reads`` (14
+tests) (``make -C dv test``). In ``test_timeout`` the longest stay after expiry of host A's
+reads is 14 cycles, and in ``test_reads`` none of them times out. With its limit lowered to 2
+cycles the assertion fired in ``test_timeout_short``, in a run made before the share and not
+repeated. At the top level ``a_trk_end_in_time`` fired in ``test_dr4_timeout_from_acceptance``
+and ``test_m4_late_completion_at_1us``, where a read was issued in the cycle of an age tick and
+timed out a tick late, until a piece counted the tick of its issue cycle. Note that a cocotb test on
 that simulator still passes when a concurrent assertion fails, so its log must be searched for
 the failure.
 
@@ -684,14 +764,16 @@ What is not proved
   fill the tag table. With the full environment they reach about 9 requests in 10 cycles and
   stop short of the first end of a read cut into pieces. Only the cut-down runs, with two
   requests from the lock stage, no engine read and pieces of 128 bytes, reach that end.
-* The time bound of 8 cycles after expiry is proved only to 22 cycles from reset, for two
-  requests from the lock stage with one piece each, no engine read, ticks every 5 cycles and a
-  rewriter and abort path that never wait more than 2 cycles. It is not inductive, so a longer
-  run could still find a longer stay. With reads in two pieces the stay grows to at least 13
-  cycles, and no bound was proved there. At real scale only the simulations check it, against
-  the specification's 64 cycles.
-* Reads with holes in their byte enables are kept out of the time bound, because the parser does
-  not yet refuse them as the interface specification requires.
+* The time bound is proved only for two requests from the lock stage, no engine read, ticks
+  every 5 cycles and a rewriter and abort path that never wait more than 2 cycles: 8 cycles after
+  expiry to 22 cycles from reset with reads of one piece, and 16 cycles to 27 cycles with reads of
+  up to two pieces and no native atomic. Neither run is inductive, so a longer run could still
+  find a longer stay.
+* At real scale the stay after expiry grows with the pieces that the service path hands on ahead
+  of an expired request, and the tracker bounds it by nothing but its tag table. The simulations
+  check the tracker's share of 41 cycles only for the traffic they make.
+* The time-bound runs take only contiguous byte enables, as the parser passes them. The safety
+  runs take any.
 * The lock stage is proved to 13 cycles with up to 11 requests and to 14 cycles with 3, at 8
   entries. Progress of parked requests is not proved.
 * The egress proof covers the scheduler and split unit, not the head queues, credit unit and
