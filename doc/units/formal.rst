@@ -448,9 +448,9 @@ tag that lands while the expired request waits goes ahead of it, and so does eve
 of the same tick. In a read path unit run outside the testbench (32 tags, a 1 us timeout), 28
 reads of 512 bytes whose last completions arrived 12 to 26 cycles before a two-piece read's
 expiring tick held that read's Completer Abort until 127 cycles after the tick, and
-``a_trk_end_by_bound`` fired even at its former limit of 64 cycles. In ``test_timeout`` 12 reads
-that expire with one tick end one per cycle, 3 to 14 cycles after it, so some 40 such reads
-would pass the share. This is a fault of the tracker against the interface specification
+``a_trk_end_by_bound`` fired, with its share of 41 cycles and with its former limit of 64. In
+``test_timeout`` 12 reads that expire with one tick end one per cycle, 3 to 14 cycles after it,
+so some 40 such reads would pass the share. This is a fault of the tracker against the interface specification
 (Completion timeout).
 
 What is proved of the invariant
