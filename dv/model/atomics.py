@@ -770,9 +770,13 @@ class AtomicModel:
                 if request.done or request.late_reported:
                     continue
                 if request.deadline is not None and cycle > request.deadline:
-                    self.fail(f"{request} of host {self._name(side)} not aborted within {CONTAINMENT_CYCLES} "
-                              f"cycles of the link drop")
-                    request.late_reported = True
+                    # An old value already in the bridge may still go out as data, after any completions
+                    # queued ahead of it toward a requester that holds ready low. Only its abort is bound,
+                    # and tx_completion checks that one when it is sent.
+                    if not request.either:
+                        self.fail(f"{request} of host {self._name(side)} not aborted within {CONTAINMENT_CYCLES} "
+                                  f"cycles of the link drop")
+                        request.late_reported = True
                 elif cycle - request.accept_cycle > bound:
                     if request.orphan or request.optional:
                         # an orphan times out unseen

@@ -670,6 +670,26 @@ def test_far_link_down_after_native_completion(status):
 
 
 @pytest.mark.parametrize("status", [CPL_SC, CPL_CA])
+def test_completion_under_way_waits_on_the_requester(status):
+    """An old value that reached the bridge before the far link dropped may leave as data long after
+    the containment bound, behind other completions, but an abort of it may not."""
+    model = make_model(native=True)
+    request = fetchadd(0x40, 1, 1)
+    model.rx(0, request, BAR_WINDOWS, cycle=1)
+    issued = far_native(request, 3)
+    model.tx(1, issued, cycle=10)
+    model.rx(1, atomic_cpl(issued, old_at(0x40)).copy(req_id=BRIDGE_B, cpl_id=HOST_B), cycle=20)
+    model.link_down(1, cycle=25)
+    for cycle in range(32, 640, 16):
+        model.tick(cycle)
+    model.tx(0, atomic_cpl(request, old_at(0x40) if status == CPL_SC else None, status=status), cycle=640)
+    if status == CPL_SC:
+        assert model.errors == []
+    else:
+        assert any("after its deadline" in text for text in model.errors)
+
+
+@pytest.mark.parametrize("status", [CPL_SC, CPL_CA])
 def test_far_link_down_after_engine_write(status):
     model = make_model()
     request = fetchadd(0x40, 1, 1)
