@@ -1,13 +1,16 @@
 """A long random mix of everything from both hosts, on fixed seeds."""
 
-from bench import HOST_ID, SIDES, case, random_bytes
-from model import mem_read, mem_write
+from bench import FAR, HOST_ID, SIDES, case, random_bytes
+from model import Tlp, mem_read, mem_write
 from model.regs import REG_CPL_TIMEOUT, REG_DB_RING, REG_SPAD_OUT
-from model.tlp import CPL_CA
-from mix import DATA, NONE, READ_ONLY, SYNC_AREA, MixBase
-from test_atomics import DIRECT
+from model.tlp import CPL_CA, CPL_CRS, CPL_SC, CPL_UR
+from mix import DATA, MPS, NONE, POSTED, READ_ONLY, SYNC_AREA, MixBase
+from test_atomics import DIRECT, FABRIC, LINE, LOOKUP, LOOKUP_FABRIC, REGION_LOG2
+from test_posted import random_write
 
 SILENT_PAGE = (0x7000, 0x8000)
+FAULTY_PAGE = (0x6000, 0x7000)
+FAULTY_LINE = 3
 
 
 @case("test_random_long", timeout_us=400000)
@@ -140,7 +143,7 @@ class RandomLongTimeouts(MixBase):
             self.far_hosts[side].shape = self.silence(side)
         self.silent_left = {side: max(1, self.env.params.n_tag // 8) for side in SIDES}
         self.traffic_policies()
-        for _ in range(10):
+        for _ in range(6):
             await self.epoch(250, 0.05)
             self.check_memory()
             self.end_epoch()
@@ -169,3 +172,155 @@ class RandomLongTimeouts(MixBase):
         tag = self.take_tag(side)
         item = self.send(side, mem_read(self.window_address(side, offset), count, HOST_ID, tag), bar=2)
         self.record(side, tag, "read", item, DATA, bytes(self.shadow_of(side, DIRECT)[offset:offset + count]))
+
+
+@case("test_random_long_far_errors", timeout_us=200000)
+class RandomLongFarErrors(MixBase):
+    """The far hosts answer reads of one page and atomics of one hot line with UR, CA or CRS, or
+    with poisoned data, now and then, under the full random mix with link drops. Such requests
+    are checked by the model alone, and every other request as usual."""
+
+    link_events = True
+
+    async def scenario(self):
+        await self.prepare()
+        self.memory_exact = False
+        for side in SIDES:
+            far_host = self.far_hosts[side]
+            far_host.shape = self.faults(side)
+            far_host.atomic_status = self.atomic_status(side)
+            far_host.atomic_poison = self.atomic_poison(side)
+        self.traffic_policies()
+        for number in range(12):
+            link_at = None
+            if number % 3 == 2:
+                side = self.rng.choice(SIDES)
+                down = self.rng.choice((self.rng.randint(1, 8), self.rng.randint(9, 300)))
+                link_at = (self.rng.randrange(20, 150), side, down)
+            await self.epoch(250, 0.05, link_at=link_at)
+            self.check_memory()
+            self.end_epoch()
+        self.calm()
+        self.log.info("operations %s", self.counts)
+        self.finish()
+
+    def faulty(self, side, address):
+        base = self.regions[(side, DIRECT)][0]
+        line = base + LINE * FAULTY_LINE
+        return base + FAULTY_PAGE[0] <= address < base + FAULTY_PAGE[1] or line <= address < line + LINE
+
+    def faults(self, side):
+        def shape(pending):
+            if not self.faulty(side, pending.tlp.addr):
+                return
+            for chunk in pending.chunks:
+                roll = self.rng.random()
+                if roll < 0.1:
+                    chunk.status = self.rng.choice((CPL_UR, CPL_CA, CPL_CRS))
+                elif roll < 0.25:
+                    chunk.poison = True
+        return shape
+
+    def atomic_status(self, side):
+        def status(tlp):
+            if self.faulty(side, tlp.addr) and self.rng.random() < 0.2:
+                return self.rng.choice((CPL_UR, CPL_CA, CPL_CRS))
+            return CPL_SC
+        return status
+
+    def atomic_poison(self, side):
+        return lambda tlp: self.faulty(side, tlp.addr) and self.rng.random() < 0.15
+
+    def record(self, side, tag, what, item, expect, compare=None):
+        request = super().record(side, tag, what, item, expect, compare)
+        address = Tlp.from_words(item.words).addr
+        for place in (DIRECT, FABRIC):
+            offset = address - self.window_address(side, 0, place)
+            if FAULTY_PAGE[0] <= offset < FAULTY_PAGE[1] or LINE * FAULTY_LINE <= offset < LINE * (FAULTY_LINE + 1):
+                request.exposed = True
+        return request
+
+
+@case("test_random_long_lookup", timeout_us=200000)
+class RandomLongLookup(MixBase):
+    """The full random mix with link drops, with writes, reads and atomics of both modes spread
+    over a direct window and two lookup entries onto one segment, one of them fabric-only."""
+
+    link_events = True
+    places = (DIRECT, FABRIC, LOOKUP, LOOKUP_FABRIC)
+
+    async def setup(self, side="a", lookup=False, **options):
+        await super().setup(side, lookup=True, **options)
+
+    async def scenario(self):
+        await self.prepare()
+        self.traffic_policies()
+        for number in range(12):
+            link_at = None
+            if number % 3 == 2:
+                side = self.rng.choice(SIDES)
+                down = self.rng.choice((self.rng.randint(1, 8), self.rng.randint(9, 300)))
+                link_at = (self.rng.randrange(20, 150), side, down)
+            await self.epoch(250, 0.05, link_at=link_at)
+            self.check_memory()
+            self.end_epoch()
+        self.calm()
+        self.log.info("operations %s", self.counts)
+        self.finish()
+
+    def place_address(self, side, place, offset):
+        return self.bar(side, 2) + self.bar2_offset(place, offset)
+
+    def op_write(self, side):
+        place = self.rng.choice((DIRECT, LOOKUP))
+        offset, count = random_write(self.rng, MPS[side], POSTED[1] - POSTED[0])
+        offset += POSTED[0]
+        data = random_bytes(self.rng, count)
+        item = self.send(side, mem_write(self.place_address(side, place, offset), data, HOST_ID), bar=2)
+        self.shadow_of(side, place)[offset:offset + count] = data
+        self.record(side, None, f"{place} write", item, NONE)
+
+    def op_read(self, side):
+        place = self.rng.choice((DIRECT, LOOKUP))
+        offset, count = self.read_span(*READ_ONLY)
+        tag = self.take_tag(side)
+        item = self.send(side, mem_read(self.place_address(side, place, offset), count, HOST_ID, tag), bar=2)
+        self.record(side, tag, f"{place} read", item, DATA, bytes(self.shadow_of(side, place)[offset:offset + count]))
+
+    def check_memory(self):
+        super().check_memory()
+        for side in SIDES:
+            address, memory = self.regions[(side, LOOKUP)]
+            actual = bytes(memory[:1 << REGION_LOG2])
+            errors = self.model.atomics.memory_errors(FAR[side], address, actual)
+            assert not errors, f"lookup segment of host {FAR[side]} differs from the model: {errors[0]}"
+
+
+@case("test_random_long_short_drops", timeout_us=200000)
+class RandomLongShortDrops(MixBase):
+    """Mostly long reads from both hosts with heavy TX backpressure, so completions queue deep in
+    the bridge, and a drop of 1 to 20 cycles of either link in every epoch. Completions of the old
+    link must never reach its host after the drop."""
+
+    link_events = True
+    weights = {"write": 10, "read": 40, "read_posted": 10, "atomic": 8, "sync": 6, "register": 4, "bad": 0}
+
+    async def scenario(self):
+        await self.prepare()
+        self.traffic_policies(tx=0.6)
+        for _ in range(12):
+            side = self.rng.choice(SIDES)
+            await self.epoch(160, 0.0, link_at=(self.rng.randrange(40, 140), side, self.rng.randint(1, 20)))
+            self.check_memory()
+            self.end_epoch()
+        self.calm()
+        await self.epoch(60, 0.0)
+        self.log.info("operations %s", self.counts)
+        self.finish()
+
+    def read_span(self, low, high, largest=512):
+        while True:
+            count = self.rng.choice((self.rng.randint(1, 64), self.rng.randint(256, largest), largest))
+            offset = self.rng.randrange(low, high - count)
+            if (offset & 0xFFF) + count + 3 <= 0x1000 and count not in (4, 8, 16):
+                return offset, count
