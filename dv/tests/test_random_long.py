@@ -131,10 +131,10 @@ class RandomLongFarSplits(MixBase):
 @case("test_random_long_timeouts", timeout_us=200000)
 class RandomLongTimeouts(MixBase):
     """The far hosts never answer reads of one 4 KiB page, so reads of it time out under the full
-    random mix. The completion timeout is 20 us on both sides, and the silent reads of each host
+    random mix. The completion timeout is 10 us on both sides, and the silent reads of each host
     are few enough that the tags held in quarantine leave most of the tag table free."""
 
-    timeout_us = 20
+    timeout_us = 10
 
     async def scenario(self):
         await self.prepare()
@@ -143,7 +143,7 @@ class RandomLongTimeouts(MixBase):
             self.far_hosts[side].shape = self.silence(side)
         self.silent_left = {side: max(1, self.env.params.n_tag // 8) for side in SIDES}
         self.traffic_policies()
-        for _ in range(6):
+        for _ in range(5):
             await self.epoch(250, 0.05)
             self.check_memory()
             self.end_epoch()
@@ -161,7 +161,7 @@ class RandomLongTimeouts(MixBase):
         return shape
 
     def op_read(self, side):
-        if self.silent_left[side] and self.rng.random() < 0.05:
+        if self.silent_left[side] and self.rng.random() < 0.1:
             self.silent_left[side] -= 1
             offset, count = self.read_span(*SILENT_PAGE)
             tag = self.take_tag(side)
