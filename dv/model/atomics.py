@@ -162,6 +162,7 @@ class AtomicRequest:
     optional: bool = False
     peer_down_ok: bool = False
     either: bool = False
+    link_abort: bool = False
     done: bool = False
     late_reported: bool = False
 
@@ -657,7 +658,8 @@ class AtomicModel:
             self.fail(f"{name}: completer ID {cpl.cpl_id:04x}, bridge is {model.cfg[side].bdf:04x}")
         if cpl.tc != request.tlp.tc or cpl.attr & 3 != request.tlp.attr & 3:
             self.fail(f"{name}: traffic class or attributes differ from the request")
-        if request.cpl_stamp is not None and request.terminal_cause != "link down" and \
+        link_abort = request.link_abort and cpl.status == CPL_CA
+        if request.cpl_stamp is not None and request.terminal_cause != "link down" and not link_abort and \
                 model.posted_sent[side] < request.cpl_stamp:
             self.fail(f"{name}: passed a posted write (sent {model.posted_sent[side]}, stamp {request.cpl_stamp})")
         request.done = True
@@ -673,7 +675,7 @@ class AtomicModel:
                     self.fail(f"{name}: error status with no cause ({self.now - request.accept_cycle} cycles after "
                               f"acceptance, timeout {timeout} cycles)")
                     return True
-            if cpl.status != request.terminal:
+            if cpl.status != request.terminal and not link_abort:
                 self.fail(f"{name}: status {cpl.status}, expected {request.terminal} ({request.terminal_cause})")
             if cpl.has_data or cpl.byte_count != 4 or cpl.lower_addr != 0:
                 self.fail(f"{name}: error completion with data, byte count {cpl.byte_count} or lower address "
@@ -752,8 +754,10 @@ class AtomicModel:
                 request.finished = True
             if request.done:
                 continue
-            # its completion has not been sent, so it ends with the value or with Completer Abort
+            # its completion has not been sent, so it ends with the value or with Completer Abort, and a
+            # status of the far host may be replaced by the link-down abort
             request.either = request.old is not None and request.terminal is None
+            request.link_abort = request.terminal_cause == "completion status"
             if request.write is not None and not request.write_sent:
                 request.write_dropped = True
             request.finished = True

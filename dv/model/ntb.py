@@ -138,6 +138,7 @@ class ReadRequest:
     optional: bool = False
     peer_down_ok: bool = False
     may_abort: bool = False
+    link_abort: bool = False
     done: bool = False
     late_reported: bool = False
 
@@ -285,6 +286,10 @@ class NtbModel:
         for req in self.requests[far].values():
             if not req.done and req.terminal is None:
                 req.may_abort = True
+            elif not req.done and req.terminal_stamp is not None:
+                # a status completion of the far host not yet sent may leave as a link-down abort instead,
+                # ahead of the posted writes that it would otherwise wait for
+                req.link_abort = True
         self.atomics.link_down(side)
 
         # a poisoned request of the far host this close to the drop may also be refused as peer down
@@ -992,7 +997,8 @@ class NtbModel:
                               f"the read was received, timeout {timeout} cycles)")
                     req.done = True
                     return
-            if cpl.status != req.terminal:
+            link_abort = req.link_abort and cpl.status == CPL_CA
+            if cpl.status != req.terminal and not link_abort:
                 self.fail(f"{name}: status {cpl.status}, expected {req.terminal} ({req.terminal_cause})")
             if cpl.has_data:
                 self.fail(f"{name}: error completion with data")
@@ -1000,7 +1006,7 @@ class NtbModel:
                 self.fail(f"{name}: byte count {cpl.byte_count}, {remaining} bytes were still to come")
             if req.deadline is not None and self.now > req.deadline and not req.late_reported:
                 self.fail(f"{name}: Completer Abort {self.now - req.deadline} cycles after its deadline")
-            if req.terminal_stamp is not None and self.posted_sent[side] < req.terminal_stamp:
+            if req.terminal_stamp is not None and not link_abort and self.posted_sent[side] < req.terminal_stamp:
                 self.fail(f"{name}: status completion passed a posted write "
                           f"(sent {self.posted_sent[side]}, stamp {req.terminal_stamp})")
             req.done = True

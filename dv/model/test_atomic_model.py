@@ -689,6 +689,22 @@ def test_completion_under_way_waits_on_the_requester(status):
         assert any("after its deadline" in text for text in model.errors)
 
 
+def test_far_status_after_far_drop_may_leave_as_abort():
+    """A far host's UR for a native atomic, followed by the far link's drop before the UR has left,
+    may end as the link-down Completer Abort ahead of an earlier posted write."""
+    model = make_model(native=True)
+    request = fetchadd(0x40, 1, 1)
+    model.rx(0, request, BAR_WINDOWS, cycle=1)
+    issued = far_native(request, 3)
+    model.tx(1, issued, cycle=10)
+    program_window(model, 1, 0, WINDOW, 0x9_0000_0000, 30)
+    model.rx(1, mem_write(WINDOW, bytes(16), HOST_B), BAR_WINDOWS, cycle=15)
+    model.rx(1, atomic_cpl(issued, None, status=CPL_UR).copy(req_id=BRIDGE_B, cpl_id=HOST_B), cycle=20)
+    model.link_down(1, cycle=25)
+    model.tx(0, atomic_cpl(request, None, status=CPL_CA), cycle=40)
+    assert model.errors == []
+
+
 @pytest.mark.parametrize("status", [CPL_SC, CPL_CA])
 def test_far_link_down_after_engine_write(status):
     model = make_model()

@@ -333,6 +333,21 @@ def test_status_completion_keeps_place_behind_posted(model):
     assert any("status completion passed a posted write" in text for text in model.errors)
 
 
+@pytest.mark.parametrize("status", [CPL_UR, CPL_CA])
+def test_status_completion_after_far_drop_may_leave_as_abort(model, status):
+    """Once the far link drops, a status completion of the far host that has not left yet may leave
+    as the link-down Completer Abort, ahead of the posted writes it would wait for."""
+    read = mem_read(0x4000_0000, 64, HOST_A, tag=1)
+    model.rx(0, read, BAR_WINDOWS, cycle=1)
+    issued = issue(model, 8)
+    program_window(model, 1, 0, 0x4000_0000, 0x9_0000_0000, 30)
+    model.rx(1, mem_write(0x4000_0000, bytes(16), HOST_B), BAR_WINDOWS, cycle=6)
+    model.rx(1, completion(issued, HOST_B, status=status), cycle=9)
+    model.link_down(1, cycle=10)
+    model.tx(0, Tlp(typ=0b01010, req_id=HOST_A, tag=1, cpl_id=0x0100, status=CPL_CA, byte_count=64), cycle=14)
+    assert not any("passed a posted write" in text or "expected" in text for text in model.errors)
+
+
 def test_piece_forwarded_only_when_whole(model):
     read = mem_read(0x4000_0000, 256, HOST_A, tag=1)
     model.rx(0, read, BAR_WINDOWS, cycle=1)
