@@ -514,7 +514,8 @@ then waits. The timeout is checked in ticks of one eighth of the period, so
 a request ends between the period and nine eighths of it. Seen at the ports,
 with one microsecond taken as 533 cycles, its Completer Abort starts between
 the period less 8 cycles and nine eighths of the period plus 64 cycles after
-the last dword of the request. A read that arrives after a write to
+the last dword of the request. Requests that expire at the same tick end one
+per cycle, so the n-th of them may start up to n cycles later than that. A read that arrives after a write to
 ``CPL_TIMEOUT`` is timed with the new period, even in the same beat.
 
 A request that times out ends with Completer Abort for its remaining bytes and
@@ -835,9 +836,9 @@ bridge contains it:
 * crossing posted writes queued toward the down side are dropped and their
   credits returned;
 * requests toward the down side that are queued, parked, in the atomic engine
-  or outstanding complete with
-  Completer Abort toward their requester, sent ahead of other traffic, within
-  400 cycles even with a full tag table;
+  or outstanding complete with Completer Abort toward their requester within
+  400 cycles even with a full tag table, sent ahead of traffic that has not yet
+  been queued toward the requester;
 * completions and MSI-X requests toward the down side are dropped;
 * requests of the down side's host that are still queued or outstanding
   toward the far side finish or time out, but their completions are never
@@ -851,6 +852,16 @@ change of the far side's ``link_up`` may be handled as if it had been received
 on either side of the change. A read or atomic whose completion has not been
 sent toward its requester when the far side's link drops ends either with its
 data or with Completer Abort, never with both.
+
+The 400 cycles are counted in cycles in which the requester's controller
+accepts a beat (``ctlX_edy_tx_ready`` high), because the bridge can send
+nothing while that controller stalls. Data that reached the bridge before the
+drop is not taken back. Completions already queued toward the requester (the
+rewriter's piece in progress and up to four completion headers) leave first,
+and a read whose data has partly reached the bridge ends after that data,
+which leaves behind the data of the requester's other reads already waiting in
+the bridge. Such a read's Completer Abort waits for all of that data, and the
+bound does not cover the wait.
 
 The side leaves its down state when the flush is complete, ``link_up`` is
 high again and at least 16 cycles have passed since the side entered it. The
