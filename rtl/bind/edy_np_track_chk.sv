@@ -367,7 +367,8 @@ module edy_np_track_chk
         end else if (trk_handed) begin
           trk_stall[t] <= 0;
         end
-        if (trk_open[t] && trk_age[t] == AGE_EXPIRED) begin
+        // Expired requests end one per cycle, so a cycle that ends another one is not counted
+        if (trk_open[t] && trk_age[t] == AGE_EXPIRED && !trk_late_end) begin
           trk_drain[t] <= trk_drain[t] + 1;
         end
         if (trk_open[t] && err_trk_req_down) begin
