@@ -97,8 +97,9 @@ module edy_lcq_chk
   // The row pop is a ready, so it may stand over a row that is not shown
   a_pop_pairs :
   assert property (@(posedge clk) disable iff (!armed) tx_lcq_row_pop[1] |-> tx_lcq_row_pop[0]);
+  // Only the rise that ends a reset counts, because rst_n may start high from a random state
   a_input_refused_in_reset_exit :
-  assert property (@(posedge clk) $rose(rst_n) |-> !lcq_oq_np_ready);
+  assert property (@(posedge clk) disable iff (!reset_seen_q) $rose(rst_n) |-> !lcq_oq_np_ready);
 
   // Only successful completions carry data and a stamp
   a_cpl_stamp :
