@@ -276,17 +276,13 @@ be in the queue unless they were read ahead of their header.
 
 The completions of the atomic engine wait in two flop entries in the rewriter, so
 the ready toward the engine comes from a flop, and they take the piece stage when the
-tracker has no command for it, or every other time when both wait. A Completer Abort made
-by the engine (a far side's drop ends every atomic it holds this way) does not use the piece
-stage. It moves from the engine's buffer into the abort output as a lone entry, in a cycle in
-which the abort buffer holds no pair of the tracker, so the egress sends it ahead of other
-traffic like the tracker's aborts. An engine abort therefore waits only for the tracker's
-aborts queued before it, which leave two per cycle, and for one cycle per engine abort ahead of
-it, as long as the egress takes them. Before, these aborts alternated with the tracker's pieces
-in the piece stage and then waited in the header queue behind data completions, so with 64
-lock entries a full engine could wait behind 64 forwarded pieces. Any other engine completion
-without data (a status of the far host, which keeps its stamp) still takes the piece stage,
-but goes ahead of the tracker's commands whenever it waits. Entries that wait
+tracker has no command for it, or every other time when both wait. An engine completion
+without data (a Completer Abort or a status of the far host) goes ahead of the tracker's
+commands whenever it waits, and holds the piece stage for a single header. When the far side
+drops, every atomic of the engine ends with Completer Abort, and the last of them therefore
+waits for the piece in progress (at most nine rows) and then for one cycle per abort ahead of
+it, as long as the egress takes the headers. Before, the aborts alternated with the tracker's
+pieces, so with 64 lock entries a full engine could wait behind 64 forwarded pieces. Entries that wait
 while the requester is down are dropped, as the engine drops its own (see Ending a read
 early).
 
@@ -433,8 +429,7 @@ input buffer. The rewriter keeps up to two pairs in flops, so its ready
 toward the tracker is a flop, builds the headers of the oldest pair like any
 other end and hands the pair to the egress, which packs both into one beat
 ahead of its other traffic. The buffer adds a cycle to every abort but keeps
-two per cycle. The engine's Completer Aborts join the output, one at a time, in
-cycles when no pair waits in the buffer.
+two per cycle.
 
 Every other end stays on the service path, behind its read's earlier
 completions. That covers the end of a later piece after forwarded ones, a

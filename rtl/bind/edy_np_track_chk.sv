@@ -57,10 +57,7 @@ module edy_np_track_chk
     input logic           hdr_push,
     input cpl_out_t       hdr_wdata,
     input logic     [1:0] abort_push,
-    input cpl_out_t [1:0] abort_wdata,
-    // Completer Aborts of the atomic engine, which join the abort path's output directly
-    input logic           side_push,
-    input cpl_out_t       side_wdata
+    input cpl_out_t [1:0] abort_wdata
 );
 
   // Checks are armed by the first reset. Flops start from random values and
@@ -174,9 +171,6 @@ module edy_np_track_chk
             open_valid[abort_wdata[k].hdr.tag] <= 1'b0;
           end
         end
-        if (side_push) begin
-          open_valid[side_wdata.hdr.tag] <= 1'b0;
-        end
         // Requests of the live link are owed a completion
         if (oq_trk_np_valid && trk_oq_np_ready && !take_orphan) begin
           open_valid[oq_trk_np.hdr.tag]  <= 1'b1;
@@ -203,13 +197,6 @@ module edy_np_track_chk
         abort_push[k] |-> abort_wdata[k].no_stamp && !abort_wdata[k].hdr.fmt[1] &&
                           abort_wdata[k].hdr.cpl_status != CPL_SC);
   end
-  a_side_has_request :
-  assert property (@(posedge clk) disable iff (!armed)
-      side_push && !err_trk_req_down |-> open_valid[side_wdata.hdr.tag] &&
-                                         open_req_id[side_wdata.hdr.tag] == side_wdata.hdr.req_id);
-  a_side_no_data :
-  assert property (@(posedge clk) disable iff (!armed)
-      side_push |-> side_wdata.no_stamp && !side_wdata.hdr.fmt[1] && side_wdata.hdr.cpl_status != CPL_SC);
   a_abort_tags_differ :
   assert property (@(posedge clk) disable iff (!armed)
       abort_push == 2'b11 |-> abort_wdata[0].hdr.tag != abort_wdata[1].hdr.tag ||
@@ -496,8 +483,6 @@ bind edy_np_path edy_np_track_chk #(
     .hdr_push           (u_rw.hdr_push),
     .hdr_wdata          (u_rw.hdr_wdata),
     .abort_push         (u_rw.trk_rw_abort_valid & {2{u_rw.rw_trk_abort_ready}}),
-    .abort_wdata        (u_rw.u_abort.abort_hdr),
-    .side_push          (u_rw.engine_abort_take),
-    .side_wdata         (u_rw.engine_abort_hdr)
+    .abort_wdata        (u_rw.u_abort.abort_hdr)
 );
 // verilator lint_on UNUSEDSIGNAL

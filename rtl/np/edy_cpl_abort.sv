@@ -19,12 +19,7 @@ module edy_cpl_abort
 
     output logic     [1:0] rw_tx_abort_valid,
     output cpl_out_t [1:0] rw_tx_abort,
-    input  logic           tx_rw_abort_ready,
-
-    // A Completer Abort of the atomic engine, taken when no pair of the tracker waits
-    input  logic     side_abort_valid,
-    input  cpl_out_t side_abort,
-    output logic     side_abort_take
+    input  logic           tx_rw_abort_ready
 );
 
   // The headers are built as the pair arrives, as the rewriter's other ends are, and the
@@ -68,7 +63,6 @@ module edy_cpl_abort
   assign rw_trk_abort_ready = buf_room;
   assign out_room = (rw_tx_abort_valid == '0) || tx_rw_abort_ready;
   assign buf_pop  = buf_valid && out_room;
-  assign side_abort_take = side_abort_valid && !buf_valid && out_room && !err_rw_req_down;
 
   edy_np_buf2 #(
       .WIDTH($bits(abort_pair_t))
@@ -95,7 +89,7 @@ module edy_cpl_abort
     end else if (err_rw_req_down) begin
       rw_tx_abort_valid <= '0;
     end else if (out_room) begin
-      rw_tx_abort_valid <= buf_valid ? {&buf_head.valid, |buf_head.valid} : {1'b0, side_abort_take};
+      rw_tx_abort_valid <= buf_valid ? {&buf_head.valid, |buf_head.valid} : 2'b00;
     end
   end
 
@@ -103,8 +97,6 @@ module edy_cpl_abort
     if (buf_pop) begin
       rw_tx_abort[0] <= buf_head.valid[0] ? buf_head.hdr[0] : buf_head.hdr[1];
       rw_tx_abort[1] <= buf_head.hdr[1];
-    end else if (side_abort_take) begin
-      rw_tx_abort[0] <= side_abort;
     end
   end
 

@@ -241,10 +241,6 @@ module edy_cpl_rewrite
   rw_cmd_t                            engine_cmd;
   logic                               engine_load;
   logic                               engine_end;
-  logic                               engine_abort;
-  logic                               engine_abort_take;
-  logic                               engine_piece;
-  cpl_out_t                           engine_abort_hdr;
   logic                               engine_turn_q;
   logic                               piece_engine_q;
   logic                               piece_to_engine_q;
@@ -327,7 +323,7 @@ module edy_cpl_rewrite
   assign frag_conflict = frag_valid_q && (cmd.action == ACT_FORWARD) &&
                          ((cmd.head_frag && !frag_tail_q) || (cmd.tail_frag && frag_tail_q));
   assign cmd_accept = cmd_valid && (!piece_valid_q || piece_done) && !frag_conflict &&
-                      !(engine_piece && (engine_turn_q || engine_end));
+                      !(engine_valid && (engine_turn_q || engine_end));
   assign cmd_load = cmd_accept;
 
   // Rows read, reported from a flop a cycle late, which only holds the tag a cycle longer
@@ -359,7 +355,7 @@ module edy_cpl_rewrite
       .buf_push (engine_push),
       .buf_wdata(atm_rw_cpl),
       .buf_room (engine_buf_room_q),
-      .buf_pop  (engine_load || engine_abort_take),
+      .buf_pop  (engine_load),
       .buf_valid(engine_buf_valid),
       .buf_head (engine_cpl),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -369,41 +365,23 @@ module edy_cpl_rewrite
 
   assign rw_atm_cpl_ready = engine_buf_room_q;
 
-  // A Completer Abort made by the engine (a far side's drop ends every atomic it holds) takes
-  // the abort path, which the egress sends ahead of other traffic, in a cycle without a pair
-  // of the tracker. Other engine completions take the piece stage when the tracker has
-  // nothing for it, or every other time both wait, so a stream of read data cannot hold them
-  // back for long, and one without data goes first whenever it waits.
-  assign engine_abort = engine_valid && (engine_cpl.status != CPL_SC) && engine_cpl.no_stamp;
-  assign engine_piece = engine_valid && !engine_abort;
-  assign engine_end   = engine_cpl.status != CPL_SC;
-  assign engine_load  = engine_piece && !err_rw_req_down && (!piece_valid_q || piece_done) &&
-                        (!cmd_valid || engine_turn_q || engine_end);
+  // Engine completions take the piece stage when the tracker has nothing for it, or
+  // every other time both wait, so a stream of read data cannot hold them back for long.
+  // One without data goes first whenever it waits. A far side's drop ends every atomic of
+  // the engine with Completer Abort, and each takes the piece stage for a single header, so
+  // a full engine answers in about as many cycles as it holds atomics.
+  assign engine_end  = engine_cpl.status != CPL_SC;
+  assign engine_load = engine_valid && !err_rw_req_down && (!piece_valid_q || piece_done) &&
+                       (!cmd_valid || engine_turn_q || engine_end);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_turn_q <= 1'b0;
     end else if (engine_load) begin
       engine_turn_q <= 1'b0;
-    end else if (cmd_accept && engine_piece) begin
+    end else if (cmd_accept && engine_valid) begin
       engine_turn_q <= 1'b1;
     end
-  end
-
-  always_comb begin
-    engine_abort_hdr                = '0;
-    engine_abort_hdr.hdr.fmt        = FMT_3DW_NODATA;
-    engine_abort_hdr.hdr.typ        = TYPE_CPL;
-    engine_abort_hdr.hdr.tc         = engine_cpl.rec.tc;
-    engine_abort_hdr.hdr.attr       = engine_cpl.rec.attr;
-    engine_abort_hdr.hdr.req_id     = engine_cpl.rec.req_id;
-    engine_abort_hdr.hdr.tag        = engine_cpl.rec.tag;
-    engine_abort_hdr.hdr.cpl_id     = cfg_rw_req.bdf;
-    engine_abort_hdr.hdr.cpl_status = engine_cpl.status;
-    engine_abort_hdr.hdr.byte_count = engine_cpl.rec.atomic ? 12'd4 : engine_cpl.rec.orig_remaining[11:0];
-    engine_abort_hdr.hdr.addr[6:0]  = engine_cpl.rec.atomic ? 7'd0 : engine_cpl.rec.start_addr;
-    engine_abort_hdr.stamp          = oqy_rw_seq_count;
-    engine_abort_hdr.no_stamp       = 1'b1;
   end
 
   always_comb begin
@@ -802,10 +780,7 @@ module edy_cpl_rewrite
       .oqy_rw_seq_count  (oqy_rw_seq_count),
       .rw_tx_abort_valid (rw_tx_abort_valid),
       .rw_tx_abort       (rw_tx_abort),
-      .tx_rw_abort_ready (tx_rw_abort_ready),
-      .side_abort_valid  (engine_abort),
-      .side_abort        (engine_abort_hdr),
-      .side_abort_take   (engine_abort_take)
+      .tx_rw_abort_ready (tx_rw_abort_ready)
   );
 
 endmodule
