@@ -274,6 +274,7 @@ class AtomicModel:
                                 serial=self._next_serial(), stamp=self.model.posted_enq[far], optional=optional,
                                 peer_down_ok=peer_down_ok)
         request.modes.add(self.mode_now(request))
+        self.model.accepted_at[side].append(self.now)
         old = self.find(side, request.key)
         if old is not None and not (old.orphan or old.optional):
             self.fail(f"host {self._name(side)} reused tag {tlp.tag} while its atomic is outstanding")
@@ -680,8 +681,9 @@ class AtomicModel:
             if cpl.has_data or cpl.byte_count != 4 or cpl.lower_addr != 0:
                 self.fail(f"{name}: error completion with data, byte count {cpl.byte_count} or lower address "
                           f"0x{cpl.lower_addr:x}")
-            if request.deadline is not None and self.now > request.deadline and not request.late_reported:
-                self.fail(f"{name}: Completer Abort {self.now - request.deadline} cycles after its deadline")
+            if model.past_deadline(request.side, request.deadline) and not request.late_reported:
+                self.fail(f"{name}: Completer Abort {model.accept_clock(request.side) - request.deadline} accepting "
+                          f"cycles after its deadline")
             self._observe(request, request.terminal_cause)
             return True
         if request.terminal is not None and not request.either:
@@ -761,7 +763,7 @@ class AtomicModel:
             if request.write is not None and not request.write_sent:
                 request.write_dropped = True
             request.finished = True
-            self._end(request, CPL_CA, "link down", deadline=self.now + CONTAINMENT_CYCLES)
+            self._end(request, CPL_CA, "link down", deadline=self.model.containment_deadline(request.side))
 
     def tick(self, cycle: int):
         model = self.model
@@ -773,15 +775,15 @@ class AtomicModel:
                     request.finished = True
                 if request.done or request.late_reported:
                     continue
-                if request.deadline is not None and cycle > request.deadline:
+                if model.past_deadline(side, request.deadline):
                     # An old value already in the bridge may still go out as data, after any completions
                     # queued ahead of it toward a requester that holds ready low. Only its abort is bound,
                     # and tx_completion checks that one when it is sent.
                     if not request.either:
                         self.fail(f"{request} of host {self._name(side)} not aborted within {CONTAINMENT_CYCLES} "
-                                  f"cycles of the link drop")
+                                  f"accepting cycles of the link drop")
                         request.late_reported = True
-                elif cycle - request.accept_cycle > bound:
+                elif cycle - request.accept_cycle > bound + model.timeout_slack(side, request.accept_cycle):
                     if request.orphan or request.optional:
                         # an orphan times out unseen
                         self.time_out(request)

@@ -185,6 +185,9 @@ class NtbModel:
         self.on_first_error = None
         self.on_logged_error = None
         self.now = 0
+        # cycles in which each side's controller accepted TX beats, once a testbench reports them
+        self.accepted = [0, 0]
+        self.accepted_known = False
         self.sync = SyncMemory(self.params.sync_kib * 1024, self.fail, sync_posted_passes)
         self.doorbells = Doorbells(self.fail)
         self.reset()
@@ -211,6 +214,8 @@ class NtbModel:
         self.np_pending = [[], []]
         self.tags_out = [{}, {}]
         self.requests = [{}, {}]
+        # acceptance cycles of the latest crossing requests of each host, reads and atomics
+        self.accepted_at = [collections.deque(maxlen=4096), collections.deque(maxlen=4096)]
         self.finished = []
         self.local_cpl = [collections.defaultdict(collections.deque), collections.defaultdict(collections.deque)]
         self.err_unsure = [set(), set()]
@@ -240,6 +245,21 @@ class NtbModel:
     def _at(self, cycle):
         if cycle is not None:
             self.now = cycle
+
+    def tx_accepting(self, side):
+        """One more cycle in which the controller of `side` held TX ready high."""
+        self.accepted[side_index(side)] += 1
+        self.accepted_known = True
+
+    def accept_clock(self, side: int) -> int:
+        """The clock of the link-down bound, which runs only while the requester's TX accepts."""
+        return self.accepted[side] if self.accepted_known else self.now
+
+    def containment_deadline(self, side: int) -> int:
+        return self.accept_clock(side) + CONTAINMENT_CYCLES
+
+    def past_deadline(self, side: int, deadline: int | None) -> bool:
+        return deadline is not None and self.accept_clock(side) > deadline
 
     # Configuration and link
     def set_cfg(self, side, cycle: int | None = None, **fields):
@@ -274,13 +294,14 @@ class NtbModel:
         self.posted[side].clear()
         self.posted_sent[side] = self.posted_enq[side]
 
-        # requests of the far host toward the dead side end with Completer Abort
+        # requests of the far host toward the dead side end with Completer Abort, and a read whose data
+        # partly reached the bridge ends after that data, which the bound does not cover
         for piece in self.np_pending[side]:
-            self._terminate(piece.req, CPL_CA, "link down", deadline=self.now + CONTAINMENT_CYCLES)
+            self._terminate(piece.req, CPL_CA, "link down", deadline=self._abort_deadline(piece.req))
         self.np_pending[side].clear()
         for piece in self.tags_out[side].values():
             if not piece.closed:
-                self._terminate(piece.req, CPL_CA, "link down", deadline=self.now + CONTAINMENT_CYCLES)
+                self._terminate(piece.req, CPL_CA, "link down", deadline=self._abort_deadline(piece.req))
         self.tags_out[side].clear()
         # a read whose data has all arrived but not all left toward its requester ends either way
         for req in self.requests[far].values():
@@ -746,6 +767,7 @@ class NtbModel:
         req = ReadRequest(side=side, tlp=tlp, window=verdict.window, total=total, start=tlp.byte_addr,
                           accept_cycle=self.now, zero_length=tlp.len_dw == 1 and tlp.first_be == 0,
                           optional=optional, peer_down_ok=verdict.peer_down_ok)
+        self.accepted_at[side].append(self.now)
         req.data = bytearray(total)
         req.got = bytearray(total)
         req.poison = bytearray(total)
@@ -764,6 +786,11 @@ class NtbModel:
                             next_addr=piece_tlp.byte_addr)
             req.pieces.append(piece)
             self.np_pending[far].append(piece)
+
+    def _abort_deadline(self, req: ReadRequest) -> int | None:
+        if any(req.got):
+            return None
+        return self.containment_deadline(req.side)
 
     def _terminate(self, req: ReadRequest, status: int, cause: str, deadline: int | None = None):
         if req.done or req.terminal is not None:
@@ -1004,8 +1031,9 @@ class NtbModel:
                 self.fail(f"{name}: error completion with data")
             if cpl.byte_count != remaining & 0xFFF:
                 self.fail(f"{name}: byte count {cpl.byte_count}, {remaining} bytes were still to come")
-            if req.deadline is not None and self.now > req.deadline and not req.late_reported:
-                self.fail(f"{name}: Completer Abort {self.now - req.deadline} cycles after its deadline")
+            if self.past_deadline(req.side, req.deadline) and not req.late_reported:
+                self.fail(f"{name}: Completer Abort {self.accept_clock(req.side) - req.deadline} accepting cycles "
+                          f"after its deadline")
             if req.terminal_stamp is not None and not link_abort and self.posted_sent[side] < req.terminal_stamp:
                 self.fail(f"{name}: status completion passed a posted write "
                           f"(sent {self.posted_sent[side]}, stamp {req.terminal_stamp})")
@@ -1067,6 +1095,12 @@ class NtbModel:
                                lenient=vector == 32 and bool(self.err_unsure[side]))
 
     # Time and the end
+    def timeout_slack(self, side: int, accept_cycle: int) -> int:
+        """Requests that expire at one tick end one per cycle, so each may start one cycle after the one
+        before. Every request of the host accepted within a tick period of this one may share its tick."""
+        period = self.regs[side].timeout_us * CYCLES_PER_US // 8 + 1
+        return sum(1 for cycle in self.accepted_at[side] if abs(cycle - accept_cycle) <= period)
+
     def tick(self, cycle: int):
         """Check the time bounds: containment after a link drop and the completion timeout."""
         self.now = cycle
@@ -1076,11 +1110,12 @@ class NtbModel:
             for req in self.requests[side].values():
                 if req.done or req.late_reported:
                     continue
-                if req.deadline is not None and cycle > req.deadline:
+                if self.past_deadline(side, req.deadline):
                     self.fail(f"read {req.tlp} of host {SIDE_NAMES[side]} not aborted within "
-                              f"{CONTAINMENT_CYCLES} cycles of the link drop")
+                              f"{CONTAINMENT_CYCLES} accepting cycles of the link drop")
                     req.late_reported = True
-                elif not (req.orphan or req.optional) and cycle - req.accept_cycle > bound:
+                elif not (req.orphan or req.optional) and cycle - req.accept_cycle > bound + \
+                        self.timeout_slack(side, req.accept_cycle):
                     self.fail(f"read {req.tlp} of host {SIDE_NAMES[side]} outstanding past its timeout")
                     req.late_reported = True
         self.atomics.tick(cycle)

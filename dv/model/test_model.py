@@ -246,6 +246,48 @@ def test_link_down_aborts_within_bound(model):
     assert any("not aborted within 400" in text for text in model.errors)
 
 
+@pytest.mark.parametrize("accepting, late", [(300, False), (450, True)])
+def test_link_down_bound_counts_accepting_cycles(model, accepting, late):
+    """The 400 cycles run only while the requester's controller holds TX ready high."""
+    model.rx(0, mem_read(0x4000_0000, 64, HOST_A, tag=1), BAR_WINDOWS, cycle=1)
+    model.tx_accepting("a")
+    model.link_down(1, cycle=100)
+    for _ in range(accepting):
+        model.tx_accepting("a")
+    model.tick(700)
+    model.tx(0, Tlp(typ=0b01010, req_id=HOST_A, tag=1, cpl_id=0x0100, status=CPL_CA, byte_count=64), cycle=700)
+    assert bool(model.errors) == late
+
+
+def test_read_with_data_in_the_bridge_ends_after_it(model):
+    """A read whose first piece reached the bridge before the drop ends after that data, whenever
+    the requester takes it."""
+    model.set_cfg(1, cycle=0, mrrs=128)
+    read = mem_read(0x4000_0000, 256, HOST_A, tag=1)
+    model.rx(0, read, BAR_WINDOWS, cycle=1)
+    first = issue(model, 8, length=32, cycle=5)
+    issue(model, 9, address=0x8_0000_0080, length=32, cycle=6)
+    memory = bytes(range(256))
+    model.rx(1, completion(first, HOST_B, data=memory[:128]), cycle=9)
+    model.link_down(1, cycle=20)
+    model.tick(900)
+    model.tx(0, completion(read, 0x0100, data=memory[:128], byte_count=256), cycle=900)
+    model.tx(0, Tlp(typ=0b01010, req_id=HOST_A, tag=1, cpl_id=0x0100, status=CPL_CA, byte_count=128), cycle=901)
+    assert model.finish(910) == []
+
+
+def test_timeouts_of_one_tick_end_one_per_cycle(model):
+    for tag in (1, 2, 3):
+        model.rx(0, mem_read(0x4000_0000 + 0x100 * tag, 64, HOST_A, tag=tag), BAR_WINDOWS, cycle=0)
+        issue(model, 8 + tag, address=0x8_0000_0000 + 0x100 * tag)
+    bound = model.regs[0].timeout_us * 533 * 9 // 8 + 64
+    for tag in (1, 2, 3):
+        model.tick(bound + tag)
+        model.tx(0, Tlp(typ=0b01010, req_id=HOST_A, tag=tag, cpl_id=0x0100, status=CPL_CA, byte_count=64),
+                 cycle=bound + tag)
+    assert model.errors == []
+
+
 def test_completion_ok_status(model):
     read = mem_read(0x4000_0000, 64, HOST_A, tag=1)
     model.rx(0, read, BAR_WINDOWS, cycle=1)
