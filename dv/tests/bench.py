@@ -101,6 +101,10 @@ class ModelScoreboard(uvm_component):
             self.model.cfg[index].update(**cfg)
 
     def on_cycle(self, cycle):
+        # the link-down bound counts only cycles in which the requester's controller accepts TX beats
+        for side in SIDES:
+            if self.env.ctl[side].tx_ready.last:
+                self.model.tx_accepting(side)
         if cycle % self.tick_every == 0:
             self.model.tick(cycle)
             for side in SIDES:
