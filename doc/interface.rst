@@ -515,8 +515,9 @@ a request ends between the period and nine eighths of it. Seen at the ports,
 with one microsecond taken as 533 cycles, its Completer Abort starts between
 the period less 8 cycles and nine eighths of the period plus 64 cycles after
 the last dword of the request. Requests that expire at the same tick end one
-per cycle, so the n-th of them may start up to n cycles later than that. A read that arrives after a write to
-``CPL_TIMEOUT`` is timed with the new period, even in the same beat.
+per cycle, so the n-th of them may start up to n cycles later than that. A
+read that arrives after a write to ``CPL_TIMEOUT`` is timed with the new
+period, even in the same beat.
 
 A request that times out ends with Completer Abort for its remaining bytes and
 is logged on the side where the request was issued, with no header. A late
@@ -865,7 +866,9 @@ bound does not cover the wait.
 
 The side leaves its down state when the flush is complete, ``link_up`` is
 high again and at least 16 cycles have passed since the side entered it. The
-flush takes at most the 400 cycles above. A request that arrives after
+flush can take longer than 400 cycles, because it includes the wait that
+they do not cover and it lasts until no completion of the side's old link is
+left in the bridge. A request that arrives after
 ``link_up`` is high again but before the side has left its down state may be
 answered or not. Hosts enumerate the link again after it returns, which takes
 far longer than the flush. The drop is logged once as link down, and a TLP

@@ -348,8 +348,8 @@ For this run the wrapper holds its environment to three more rules:
   proof bounds its whole stay by (9 - ``a``) x 5 + 8 cycles, or 53 cycles for a request that
   arrives with age 0.
 * The rewriter takes a command, and the abort path an abort, at least once in every 3 cycles.
-  A piece stops ageing once its completions have landed and then waits for the rewriter, so
-  without such a rule nothing bounds the time.
+  Every end of a request, an expired one included, waits for the rewriter or the abort path,
+  so without such a rule nothing bounds the time.
 * Reads have contiguous byte enables, as the PCIe rules and the interface specification ask for
   every read but one of one dword or a quadword-aligned one of two dwords (see below).
 
@@ -449,7 +449,9 @@ read path unit run (32 tags, a 1 us timeout), 28 reads of 512 bytes whose last c
 arrived just before a two-piece read's expiring tick held that read's Completer Abort until 127
 cycles after the tick. Ended pieces now have a picker of their own ahead of the landed ones, and
 a landed read piece keeps ageing until it is handed on, so it ends at its expiry like any other.
-The same case is now a test of the tracker's unit testbench, and ends within the share.
+The same case is now a test of the tracker's unit testbench, and ends within the share. The
+tracker proofs of this description, their worst cases and their run times are those of the
+tracker before this change. They have not been run on the changed tracker.
 
 Requests that expire with one tick still end one per cycle (12 of them in ``test_timeout`` end
 3 to 14 cycles after it), which the interface specification allows (Completion timeout). The
@@ -522,7 +524,8 @@ Results
      - result
      - run time
    * - ``lock``, the eight lock properties
-     - ``edy_lock``, 8 entries, 32 side-queue slots, three lines, up to 15 requests
+     - ``edy_lock``, 8 entries, 32 side-queue slots, three lines, up to 15 requests (11 arrive
+       within the depth)
      - abc bmc3
      - 13 cycles
      - pass
