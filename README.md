@@ -30,11 +30,11 @@ is written in SystemVerilog for the ASAP7 reference flow.
 ```
 
 The ports, stream format, BAR map, registers and every rule that can be seen
-from outside are in `doc/interface.rst`. The software register header is
-`sw/edy_ntb_regs.h`. The unit descriptions are in `doc/units/`, the review of
-the architecture in `doc/design_review.rst` and the model-checked ordering
-protocol in `doc/protocol_model.rst`. The test plan is in `doc/testplan.rst`
-and the testbench in `doc/testbench.rst`.
+from outside are given in the interface specification, "Edayur-NTB
+interface". The software register header is `sw/edy_ntb_regs.h`. The
+documents are kept in `doc/`: one description per unit in `doc/units/`, the
+review of the architecture ("Design review"), the model-checked ordering
+protocol ("Protocol model"), the "Test plan" and the "Top-level testbench".
 
 ## Features
 
@@ -58,7 +58,9 @@ and the testbench in `doc/testbench.rst`.
 - Read path per direction: tag allocation (32 to 512, 10-bit tags), splitting,
   completion checks on both lanes, reassembly buffer, completion rewriting and
   resplitting, completion timeout from 1 us to 65 ms, tag quarantine, orphaned
-  requests after a requester's link drop, link-down aborts.
+  requests after a requester's link drop, link-down aborts, and a flush that
+  keeps a requester's side down until no completion of its old link is left
+  in the rewriter or the egress.
 - Lock stage per direction: a lock table of 8 to 64 entries on 64-byte lines
   and a 32-entry side queue, same-line requests in arrival order, unrelated
   requests passing parked ones, restamping at exit, ageing and flush of parked
@@ -83,7 +85,7 @@ and the testbench in `doc/testbench.rst`.
 - Timing between units: every signal between two units, and between the
   request path's sub-units, has a budget in `syn/constraints.sdc`, as a signal
   that leaves a flop, one that enters a flop, or a stated split of the period
-  (`syn/README.rst`, "Port budgets").
+  ("Synthesis and layout", section "Port budgets").
 
 ## Build and test
 
@@ -94,11 +96,11 @@ top-level tests at both ends of every parameter range. On the simulator of
 top-level modules of `SIM_TESTS` in `dv/Makefile`. The runs start the design
 from random values, and each top-level module and each unit testbench has a
 start seed of its own, derived from its name, so that one regression covers
-many start states (`doc/testbench.rst`, "Start state and seeds"). Every test
-case is counted from its results file, and the closing line gives the number
-passed and failed. The tests listed in `dv/known_failures.txt` run but are
-counted apart, each with its reason. The top-level run also prints a table of
-every test with its verdict and first failure message.
+many start states ("Top-level testbench", section "Start state and seeds").
+Every test case is counted from its results file, and the closing line gives
+the number passed and failed. The tests listed in `dv/known_failures.txt` run
+but are counted apart, each with its reason. The top-level run also prints a
+table of every test with its verdict and first failure message.
 
 | Target | What it does |
 |---|---|
@@ -106,13 +108,13 @@ every test with its verdict and first failure message.
 | `make test` | unit testbenches and the top-level cocotb regression, assertions on |
 | `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
 | `make mutants` | the active rows of `dv/mutants/table.tsv`, each applied to a copy and run against its test |
-| `make formal` | the SymbiYosys proofs of the lock stage, the egress, translation and the tracker at small sizes (`doc/units/formal.rst`) |
+| `make formal` | the SymbiYosys proofs of the lock stage, the egress, translation and the tracker at small sizes ("Formal proofs") |
 | `make coverage` | line and branch coverage of the top-level suite, checked against 90% of the RTL's lines and branches and the cover point goals of the test plan (with `COVERAGE_REUSE=1` on the data of the last `make test`) |
 | `make -C dv targets` | the throughput, latency and rate measurements |
 | `make -C dv params-ends` | the tests of `ENDS_TESTS` in `dv/Makefile` at both ends of every parameter range |
 | `make model` | the Murphi models of the ordering protocol (outside CI) |
 | `make synth` | synthesis of the default build at 533 MHz on ASAP7 (outside CI) |
-| `make pnr` | synthesis, layout, sign-off checks and equivalence of each unit (outside CI, `syn/README.rst`) |
+| `make pnr` | synthesis, layout, sign-off checks and equivalence of each unit (outside CI, "Synthesis and layout") |
 | `make netlist-test` | top-level tests of reads, writes and atomics on the synthesized netlist at the small end of every range (outside CI) |
 | `make netlist-reset-x` | the same netlist from unknown flops and RAMs: every control output known after reset and through a first transfer (outside CI) |
 
@@ -126,12 +128,11 @@ work at a lower one, so that the longest chains get the cores first. The
 top-level modules are simulated four at a time, longest first, and the two
 parameter ends are built at the same time.
 
-The last `.ci/run`, in a fresh clone of this release's RTL with an empty HOME
-on an 8-core machine, took 26 minutes. Layouts and other simulations were
+The last `.ci/run`, in a fresh clone with an empty HOME on an 8-core
+machine, took 26 minutes. Layouts and other simulations were
 using most of the cores for the whole run, so the steps below ran slower
-than they would alone. The commits after that run change only documents, the
-layout notes and the port budgets of `syn/constraints.sdc`, which no CI step
-reads.
+than they would alone. That run was made before the RTL, test and proof
+changes described under Verification below.
 
 | Step | Time |
 |---|---|
@@ -150,7 +151,7 @@ says which tool runs each step.
 
 ## Measured results
 
-Figures from the runs of the current design, with the make target that
+Figures from the last run of each target, with the make target that
 measured each. The share of offered beats counts the RX segments that carried
 a TLP, so half a beat left idle because the next TLP had no credit counts as
 refused.
@@ -181,10 +182,10 @@ units: from the egress into the local completer (-375 ps), the request path
 (-298 ps) and the ordering queue (-261 ps), from translation into the
 ordering queue (-159 ps) and from the register file into translation
 (-112 ps). Those crossings are now registered or budgeted, and each unit is
-timed against the budgets of its ports (`syn/README.rst`, "Port budgets").
-The egress now holds about 6,100 more registers for its fetch buffers, and
-each request path one more 64 by 256 RAM macro for the atomic engine's
-completion queue.
+timed against the budgets of its ports ("Synthesis and layout", section
+"Port budgets"). The egress now holds about 6,100 more registers for its
+fetch buffers, and each request path one more 64 by 256 RAM macro for the
+atomic engine's completion queue.
 
 ### Layout
 
@@ -193,9 +194,9 @@ completion queue.
 request path is laid out as its four sub-units at the default build (256
 tags, 32 lock entries), and their proofs start from reset. The figures below
 are from `make pnr-unit PNR_TOP=<unit>` on the current RTL (details, the
-constraints of each run and the run times in `syn/README.rst`, "Layouts of
-the integrated RTL"). No unit has a router DRC or antenna violation, an open
-net, or a slew or capacitance violation.
+constraints of each run and the run times in "Synthesis and layout", section
+"Layouts of the integrated RTL"). No unit has a router DRC or antenna
+violation, an open net, or a slew or capacitance violation.
 
 | Unit | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed netlist equal to RTL |
 |---|---|---|---|
@@ -225,68 +226,207 @@ their tests, m04 is proved equivalent by eqy, and m34 is waived because the
 reset value that it drops is never read. Four rows (m14, m50, m51, m56) left
 the table because retiming removed their lines. The rows whose lines moved
 into the split egress scheduler, translation's package and the retimed
-request path were kept with their lines updated.
+request path were kept with their lines updated, and so were the rows of the
+scheduler, the rewriter, the error unit and the tracker after the latest
+edits of those files.
 
-`make formal` proves the lock stage's line ownership, same-line order and
-that nothing is lost or duplicated to depth 13 at 8 entries, and to depth 14
-with 3 requests (past the first drain), that a posted write waits at most 9
-beats behind other classes at the egress (unbounded), and the translated range
-of translation (unbounded, by induction). At the tracker with 32 tags and the
-requester side free to go down, it proves to depth 10 that every accepted
-request gets at most one end, only while it is open and never after its
-requester went down, and to depth 12 that an expired request ends with no run
-of more than 3 stalled cycles whatever the far egress, the completions and the
-age tick do. Cut down to two requests and 128-byte pieces, both tracker
-proofs reach depth 14, past the end of a read in two pieces. These tracker
-proofs found three faults (a piece issued in an age-tick cycle missed that
-tick, an expired request waited behind a request that the far egress held,
-and timeout aborts waited for their logs), which are fixed. With reads of
-one piece, a rewriter and abort path that never wait more than 2 cycles and
-age ticks every 5 cycles, `make formal` also proves to depth 22 that a
-request ends at most 8 cycles after the tick that expires it, so within
-(9 - a) x 5 + 8 cycles of its acceptance with age a. Its cover run reaches
-ends by timeout and a read answered in two completions. The same bound, 64
-cycles after the expiring tick, is a concurrent assertion of the tracker's
-bound checker in every simulation. The first run of that proof found that
-the parser passed memory requests with holes in their byte enables, whose
-pieces then did not add up to their byte count, so such a read never
-completed. The parser now drops them as malformed, as the interface
-specification requires. The protocol
-model passed all 24 of its runs (`make model`, 18 minutes on one thread
-under load) after the synchronization memory's full writes began to wait
-behind any read-modify-write.
+#### Top-level tests of short link drops
 
-`make test` passed 747 test cases in the last `.ci/run`, with no known
-failure listed in `dv/known_failures.txt`. `make lint` and `make elab` are
-clean. `make formal` passed all 15 proofs in that run, the longest (the
-tracker's time bound at depth 22) in 656 s of its 1,200 s limit on a loaded
-machine. The top-level tests ran on the simulator of `tools/` only for the
-modules of `SIM_TESTS`. Outside CI, `test_random_long` also passed at seeds 2
-to 12 on the same RTL (`make -C dv test TESTS=test_random_long SEED=N`), and
-at its own seed 1 in that run. Two reference-model faults that earlier seeds
-showed (the far read of an emulated atomic given to a same-line atomic that
-the bridge had refused in the down state, and a FetchAdd's write given to an
-earlier CAS of the same line whose compare had failed) are fixed in the
-model, and one bridge fault that seed 1 showed on the new rewriter (a
-completion held in its buffers reached a requester after a short link drop)
-is fixed in the RTL with a unit test.
+Two top-level modules drop a link for one to four cycles while long reads are
+in flight, so that completions and requests of the old link are still inside
+the bridge when the link returns.
+
+`test_requester_bounce_completions` has host A read 4 KiB blocks of host B's
+memory through a window while side A is held back, so that host B's
+completions pile up inside the bridge. Link A then drops once the first, half
+or all of them have entered, or 1 to 12 cycles after side A was let go again,
+so that the egress is sending when the link falls. The rounds run at a
+Max_Payload_Size of 128, 256 and 512 bytes on side A, and some start their
+reads 64 or 192 bytes into the block, so that the first piece is short. Its
+four cases hold side A back by TX ready, by withheld completion credit, by TX
+ready with host B's answers streamed as interleaved 64-byte completions, and
+by TX ready with reads of the synchronization memory queued toward host A as
+well. No completion of an old read may reach host A after the drop, new reads
+after the return must get their data (also on the tags of old reads), and at
+the end the tag table must take as many reads at once as it holds.
+
+`test_completer_bounce_reads_writes` drops link B while host A's reads wait
+at egress B or at host B, with none, half or all but the last piece answered,
+and host A's 512-byte writes wait behind TX ready or posted credit. Every old
+read must end within 400 cycles of the drop with its data so far, in address
+order, and one Completer Abort for the rest. No old write or read may reach
+host B after the drop, and once side B has left its down state new writes and
+reads of host A must be performed in full.
+
+Both modules hold TX ready low until the fourth cycle after a drop of three
+cycles or less, to keep clear of a gap of the controller model (see Known
+issues).
+
+#### Random cases
+
+`test_random_long` gained seven shorter cases beside its long mix:
+
+| Case | What it stresses |
+|---|---|
+| `test_random_long_atomic_bounces` | mostly atomics of both modes on the hot lines, with a drop of either link in every epoch, so drops meet locked lines, parked requests and emulated read-modify-writes |
+| `test_random_long_local_burst` | local posted writes at full rate (BAR4 stores, scratchpad writes, doorbell rings) with reads and crossing traffic waiting behind them |
+| `test_random_long_far_splits` | far completions cut at random Read Completion Boundaries and interleaved between reads, with link drops |
+| `test_random_long_timeouts` | reads of one 4 KiB page that the far hosts never answer, timing out at 10 us under the full mix |
+| `test_random_long_far_errors` | far answers with UR, CA, CRS or poisoned data to reads of one page and atomics of one hot line, with link drops |
+| `test_random_long_lookup` | the full mix with link drops over a direct window and two lookup entries on one segment, one of them fabric-only |
+| `test_random_long_short_drops` | mostly long reads under heavy TX backpressure, with a drop of 1 to 20 cycles of either link in every epoch |
+
+#### Faults found and fixed
+
+The bridge faults below are fixed in the RTL. We name the test or proof that
+found a fault only where that was recorded.
+
+- A requester side could leave its down state while the rewriter still held
+  completion headers and rows of the old link. The egress drops them only
+  while the side is down, so a long queue could outlast the down state. The
+  rewriter now reports `rw_err_flush_done` once its queues, its read pipe and
+  its abort output are empty and the egress reports `tx_rw_idle`, and the
+  error unit keeps the side down until then. A tracker unit test holds four
+  long headers at a drop, and an error unit test holds each side down for 200
+  cycles by its rewriter's flush.
+- The egress fetches every row that it is shown. Rows that a piece had read
+  ahead of their headers could therefore already be in the egress when a
+  requester's drop trimmed them from the row queue, which then counted below
+  zero and left rows of the old link in the egress. The rewriter now shows a
+  row only once its header is queued, and its checker asserts that a trim
+  finds its rows in the queue.
+- The rewriter's tail fragment overlay read past the five dwords of the
+  fragment when the stored count was 6 or 7, so an X reached dwords 5 and 6 of
+  every row. The equivalence proof of the rewriter's netlist showed it, since
+  it stayed undecided on exactly those points ("Tools", section "Notes"). The
+  overlay now stays inside the fragment.
+- A timed-out piece was answered through the tracker's service picker, which
+  takes the lowest tag first, so every landed piece on a lower tag went ahead
+  of it. In a read path unit run with 32 tags and a 1 us timeout (the case
+  is now `test_timeout_not_behind_landings` of `make -C dv/unit/np_track`),
+  28 reads of 512 bytes that landed just before a two-piece read expired held
+  its Completer Abort until 127 cycles after the expiring tick. Ended pieces now
+  have a picker of their own ahead of the landed ones, and a landed read piece
+  keeps ageing until the rewriter takes it, so it ends with Completer Abort at
+  its expiry like any other. The formal description credits the work on the
+  two-piece time bound below with finding it ("Formal proofs", section "At
+  real scale"). The unit test asserts an answer within 64 cycles of the
+  expiring tick.
+- A far side's drop ends every atomic of the engine with Completer Abort, and
+  those aborts alternated with the tracker's pieces in the rewriter, so a full
+  engine could wait behind as many forwarded pieces as it held atomics. An
+  engine completion without data now goes ahead of the tracker's commands and
+  holds the piece stage for a single header. Sending these aborts on the
+  abort path instead was tried and undone, because the last of them then left
+  the large end of `test_atomic_containment_pending_writes_backlog`
+  (`make test`) 405 cycles after the drop.
+
+The local completer's bound checker also had a fault of its own. Its check
+that requests are refused when reset ends fired on a rise of `rst_n` from a
+random start state before the first reset, and it now counts only a rise that
+ends a reset.
+
+`test_random_long_short_drops` showed two cases at the ends of the parameter
+ranges: a read's Completer Abort behind forwarded data at the small end, and
+an engine abort behind the rewriter's data completions at the large end. Both
+were listed in `dv/known_failures.txt` and left it again once the interface
+specification stated what the link-down bound counts (see Known issues).
+
+The reference model now counts that bound as the specification does. It
+counts only the cycles in which the requester's controller accepts TX beats,
+which the scoreboard reports to it, and leaves unbounded the abort of a read
+whose data has partly reached the bridge. It lets requests that expire at one
+tick end one per cycle, lets a status completion of the far host that has not
+yet left end as the link-down abort instead, and lets the old value of an
+atomic that is already in the bridge at a far drop leave as data after the
+bound, of which only the abort is bounded.
+
+#### Formal proofs
+
+`make formal` runs 17 proofs. It proves the lock stage's line ownership,
+same-line order and that nothing is lost or duplicated to depth 13 at 8
+entries, in which up to 11 requests arrive, and to depth 14 with 3 requests,
+past the first drain. It proves that a posted write waits at most 9 beats
+behind other classes at the egress, with and without aborts (unbounded), and
+the translated range of translation (unbounded, by induction). At the tracker
+with 32 tags and the requester side free to go down, it proves to depth 10
+that every accepted request gets at most one end, only while it is open and
+never after its requester went down, and to depth 12 that an expired request
+ends with no run of more than 3 stalled cycles whatever the far egress, the
+completions and the age tick do. Cut down to two requests and 128-byte
+pieces, both tracker proofs reach depth 14, past the end of a read in two
+pieces. Earlier forms of these proofs found three faults of the tracker (a
+piece issued in an age-tick cycle missed that tick, an expired request waited
+behind a request that the far egress held, and timeout aborts waited for
+their logs), which are fixed.
+
+Two more tracker proofs bound the time from expiry to the end. Both take two
+requests from the lock stage and no engine read, an age tick every 5 cycles,
+and a rewriter and abort path that never wait more than 2 cycles.
+
+| Proof | Reads | Depth | Proved | Its cover run reaches |
+|---|---|---|---|---|
+| `np_end_bound` | one piece each | 22 | an expired request ends at most 8 cycles after the tick that expires it, so within (9 - a) x 5 + 8 cycles of its acceptance with age a (a bound of 7 fails in step 13) | a Completer Abort after expiry, also on the service path after the piece went to the far side, and a read answered in two completions (12 cycles) |
+| `np_end_bound_split` | up to 64 dwords within two 128-byte lines, so one or two pieces and up to four tags | 27 | an expired request ends at most 16 cycles after its expiring tick (a bound of 15 fails in step 25), and every request that expires by step 8 is followed for its whole bound | the same three, and in step 12 a two-piece read whose first piece was forwarded and whose rest ends with Completer Abort after its expiry (16 cycles) |
+
+To reach depth 27, `np_end_bound_split` leaves out native atomics, which are
+always one piece, takes completions only on tags 0 to 3 and only with the
+bridge's requester ID, and has its checker follow 4 arrivals instead of 32.
+The far side going down and the requester side dropping stay free. An earlier
+run of the time bound found that the parser passed memory requests with holes
+in their byte enables, whose pieces then did not add up to their byte count,
+so such a read never completed. The parser now drops them as malformed, as
+the interface specification requires, and both time-bound runs take only the
+enables that the parser passes.
+
+At real scale no bound after expiry is proved. The tracker's bound checker
+asserts in every simulation that an expired request ends within 41 cycles of
+the cycle after its expiring tick. That is the tracker's share of the
+specification's 64 cycles, once the cycles before a read starts to age, the
+way to the TX port and the rows of an earlier piece have taken theirs, and a
+cycle that ends another expired request is not counted. The top-level
+`a_completion_in_time` checks the whole 9T/8 + 64 cycles. The tracker proofs
+of the formal description ran on the tracker before its end picker was added
+and landed pieces kept ageing, and they have not been run on the current
+tracker.
+
+The protocol model passed all 24 of its runs (`make model`, 18 minutes on one
+thread under load) after the synchronization memory's full writes began to
+wait behind any read-modify-write.
+
+#### Regression
+
+`make test` passed 747 test cases in the last `.ci/run`, on the RTL before the
+changes above, with no known failure listed in `dv/known_failures.txt`.
+`make lint` and `make elab` are clean. `make formal` passed all 15 proofs of
+that run, the longest (the tracker's time bound at depth 22) in 656 s of its
+1,200 s limit on a loaded machine. The top-level tests ran on the simulator
+of `tools/` only for the modules of `SIM_TESTS`. Outside CI,
+`test_random_long` also passed at seeds 2 to 12 on the same RTL
+(`make -C dv test TESTS=test_random_long SEED=N`), and at its own seed 1 in
+that run. Two reference-model faults that earlier seeds showed (the far read
+of an emulated atomic given to a same-line atomic that the bridge had refused
+in the down state, and a FetchAdd's write given to an earlier CAS of the same
+line whose compare had failed) are fixed in the model, and one bridge fault
+that seed 1 showed on the new rewriter (a completion held in its buffers
+reached a requester after a short link drop) is fixed in the RTL with a unit
+test.
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- Timing sign-off is not complete, so this is not release 1.0. On the
-  current RTL with the budgets between units (`make pnr-unit`), the ordering
-  queue misses setup at WC by 41.4 ps (from the far side's down flag through
-  one gate to its posted valid) and hold at WC by 3.8 ps, the egress misses
-  setup at WC by 6.4 ps (row valids into its fetch buffers) and the tracker
-  by 2.7 ps (the far side's down flag to its request valid). Each path's
-  budget was widened after that run and not laid out again. The rewriter's
-  routed netlist was not proved equal to its RTL (the proof was stopped
-  undecided), and the local posted split could not be laid out, because
-  hold repair ran out of buffers on its 3,000 pass-through bits, whose input
-  and output get the same earliest time. Each is one attempt on these
-  budgets.
+- Timing sign-off is not complete. On the current RTL with the budgets
+  between units (`make pnr-unit`), the ordering queue misses setup at WC by
+  41.4 ps (from the far side's down flag through one gate to its posted
+  valid) and hold at WC by 3.8 ps, the egress misses setup at WC by 6.4 ps
+  (row valids into its fetch buffers) and the tracker by 2.7 ps (the far
+  side's down flag to its request valid). Each path's budget was widened
+  after that run and not laid out again. The rewriter's routed netlist was
+  not proved equal to its RTL (the proof was stopped undecided), and the
+  local posted split could not be laid out, because hold repair ran out of
+  buffers on its 3,000 pass-through bits, whose input and output get the same
+  earliest time. Each is one attempt on these budgets.
 - Unit synthesis still shows crossings that miss their budget: the ordering
   queue's row data toward the egress by 169 to 229 ps (the read select of
   the banked row queue), translation's slot toward the ordering queue by 0
@@ -306,27 +446,62 @@ Each line gives the issue and its reason.
 - The design is large: 1,185,537 cells and 283,763 registers in the last
   synthesis of the whole design, before the egress gained about 6,100
   registers a side for its fetch buffers.
+- `test_random_long_atomic_bounces` fails at seed 1 on the default build and
+  is listed in `dv/known_failures.txt`. Host B's FetchAdd-32 arrived 8 cycles
+  before link A dropped, on the line of a Swap that the drop ended with
+  Completer Abort. It is not aborted but sent to host A once link A is back,
+  and answered with data. The link-down rule requires every request queued
+  or parked toward the down side to end with Completer Abort, so this is a
+  fault of the bridge, and it is not fixed.
+- The link-down bound of 400 cycles has stated limits (interface
+  specification, "Link down"). It counts only the cycles in which the
+  requester's controller accepts a beat, because the bridge can send nothing
+  while that controller stalls. Completions already queued toward the
+  requester (the rewriter's piece in progress and up to four completion
+  headers) leave ahead of the aborts. A read whose data has partly reached
+  the bridge ends only after that data, behind the data of the requester's
+  other reads already in the bridge, and the 400 cycles do not cover that
+  wait, so no figure bounds it. The flush of a side that went down includes
+  this wait and lasts until no completion of its old link is left in the
+  bridge, so its down state can outlast the 400 cycles. The two cases of
+  `test_random_long_short_drops` at the ends of the ranges (Verification
+  above) are within the bound only as it is counted now. Requests that
+  expire at one tick of the completion timeout end one per cycle, so the
+  n-th of them may start up to n cycles after the timeout's bound (interface
+  specification, "Completion timeout").
+- The controller model of the testbench accepts a TLP that starts up to 3
+  cycles after `link_up` falls and discards it, because the bridge sees the
+  drop through registers. When a drop is shorter than that and the link is
+  already back, the model takes such a TLP as one of the new link: it checks
+  it against the new link's credits, gives it to the reference model and
+  forwards it to the host. A short drop in the tests therefore does not show
+  what becomes of a TLP of the old link that the bridge starts in those
+  cycles. The bounce tests hold TX ready low until the fourth cycle after a
+  short drop to avoid the gap, but the random cases, whose drops can be as
+  short as one cycle, do not.
 - Local posted writes drain one per two cycles into the register file and
   into the synchronization memory's posted port, because both now pop from
   registers. No target is set for them, and the hot-address FetchAdd rate is
   unchanged.
-- The rewriter discards the commands it holds for a requester whose side
-  went down, but up to four completion headers already in its header queue
-  rely on the egress dropping them during the down state, which lasts at
-  least 16 cycles. A queue of long completions behind a slow row drain could
-  outlast it. No test has shown it.
 - The egress's abort run, which lets the far side's aborts pass a posted
   backlog, is also opened by the tracker's timeout aborts, so a run of
   timeouts delays posted writes for as long as it lasts. Such a run is
   bounded by the tag and lock tables.
-- The tracker's proofs are bounded. With the full environment they stop at
-  depth 10 (safety) and 12 (time), short of the first end of a read cut into
-  pieces in step 13. Only the runs cut down to two requests reach it, at
-  depth 14. The bound of 8 cycles after expiry is proved to depth 22 only for
-  two reads of one piece each. With reads in two pieces a stay of 13 cycles
-  after expiry was found and no bound was proved, and the proof by induction
-  did not end.
-- The lock-stage proofs are bounded, at depth 13 with up to 15 requests and
+- The tracker's proofs are bounded and were run before the tracker's end
+  picker and the ageing of landed pieces, not on the current tracker. With
+  the full environment they stop at depth 10 (safety) and 12 (stalls), short
+  of the first end of a read cut into pieces in step 13. Only the runs cut
+  down to two requests reach it, at depth 14. The time bound is proved only
+  for two requests from the lock stage, no engine read, ticks every 5 cycles
+  and a rewriter and abort path that never wait more than 2 cycles: 8 cycles
+  after expiry to depth 22 with reads of one piece, and 16 cycles to depth 27
+  with reads of up to two pieces and no native atomic. Neither run is
+  inductive, so a longer run could find a longer stay, and an unbounded
+  engine (abc pdr) stopped without a proof on both models, after 16 and 25
+  minutes. At real scale no bound after expiry is proved, and the
+  simulations check the tracker's share of 41 cycles only for the traffic
+  they make.
+- The lock-stage proofs are bounded, at depth 13 with up to 11 requests and
   at depth 14 with 3.
 - A timeout abort waits for its log only once 65,535 timeout logs of one
   source are pending (stated in the interface specification).
@@ -356,4 +531,5 @@ Each line gives the issue and its reason.
   in `test_targets`. `make -C dv sim-test` runs all of them.
 - Only a subset of the top-level tests runs at the ends of the parameter
   ranges (`ENDS_TESTS` in `dv/Makefile`), and the unit testbenches cover the
-  tag, window, lock and memory ends of their own units.
+  tag, window, lock and memory ends of their own units. The bounce tests and
+  the cases of `test_random_long` are not among them.
