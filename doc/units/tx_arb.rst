@@ -75,7 +75,7 @@ of each source carries the rows of its completions in header order.
      - the egress holds no local completion header or row (Local completer)
    * - ``tx_rw_idle``
      - 1
-     - the egress holds no rewriter completion header or row, from a register built like
+     - the egress holds no rewriter completion header, row or abort, from a register built like
        ``tx_lcq_idle``
 
 The rewriter's ports (``rw_tx_cpl_valid``, ``rw_tx_cpl``, ``tx_rw_cpl_ready``, ``rw_tx_row_valid``,
@@ -291,9 +291,11 @@ flushing queue shows nothing and ignores them. ``tx_posted_sent`` follows ``oq_t
 of the far queue, and the next two expected sequence numbers follow ``oq_tx_seq_next`` and
 ``oq_tx_seq_after``, so they agree again when the side comes back. ``tx_err_idle`` is high when no
 TLP is open in the scheduler or at the port and the beat queue is empty. ``tx_rw_idle`` is high when
-the rewriter's head queue and fetch buffer are empty, nothing entered either in the cycle before,
-and no rewriter completion is open or being drained. The rewriter folds it into its own flush, so
-the side stays down until the completions of the old link have left the egress as well.
+the rewriter's head queue, fetch buffer and abort queue are empty, nothing entered any of them in
+the cycle before, and no rewriter completion is open or being drained. The rewriter folds it into
+its own flush, so the side stays down until the completions of the old link have left the egress
+as well. The abort queue counts because aborts that the rewriter hands over in the first down
+cycle are still queued a cycle or two after its own abort output has gone quiet.
 
 Unit boundary
 -------------
@@ -386,8 +388,9 @@ is down, as the far ordering queue does while it flushes. The down state follows
 The bound checker asserts the new handshakes: a head queue's ready only with room, a row pop of
 two only with room for two, two rows given in a cycle all in the buffer in the next one, no posted
 row pop from the second down cycle on, ``tx_lcq_idle`` only with no local completion header,
-row or open TLP in the egress, and ``tx_rw_idle`` likewise for the rewriter's. The local completer's checker asserts that the egress is shown only
-rows it is owed and that the flush is reported only after ``tx_lcq_idle``.
+row or open TLP in the egress, and ``tx_rw_idle`` likewise for the rewriter's, with no abort
+queued either. The local completer's checker asserts that the egress is shown only rows it is owed
+and that the flush is reported only after ``tx_lcq_idle``.
 
 .. list-table::
    :header-rows: 1
@@ -475,6 +478,10 @@ rows it is owed and that the flush is reported only after ``tx_lcq_idle``.
      - six rewriter completions held by a stalled controller, their rows six cycles late: ``tx_rw_idle``
        stays low while any of them is held or draining after a drop, rises within 8 cycles of the
        last row and stays high, then fresh completions follow
+   * - ``test_rw_idle_aborts_first_down_cycle``
+     - eight aborts offered from the first down cycle on: ``tx_rw_idle`` stays low while any of
+       them waits or sits in the abort queue, none leaves toward the down side, and the flag is
+       high again once the queue has dropped them
    * - ``test_split_on_one_header_credit``
      - a 512-byte write cut in four at a max payload of 128 bytes on one posted header credit
        returned late, with its rows together and one and three cycles apart, and a short write and

@@ -188,14 +188,22 @@ module edy_tx_arb_chk
   assert property (@(posedge clk) disable iff (!armed)
     (fetch_count[0] <= FETCH_COUNT_W'(FETCH_DEPTH)) && (fetch_count[1] <= FETCH_COUNT_W'(FETCH_DEPTH))
     && (fetch_count[2] <= FETCH_COUNT_W'(FETCH_DEPTH)));
+
+  // Idle flags
+  function automatic logic holds_none(input tx_src_e src, input logic [FETCH_COUNT_W-1:0] count);
+    return !head_valid[src] && (count == '0) && !(open_valid && sched_open_src == src);
+  endfunction
+
+  logic lcq_holds_none;
+  logic rw_holds_none;
+
+  assign lcq_holds_none = holds_none(SRC_LCQ, fetch_count[2]);
+  assign rw_holds_none  = holds_none(SRC_RW, fetch_count[1]) && (abt_count == '0);
+
   a_lcq_idle_empty :
-  assert property (@(posedge clk) disable iff (!armed)
-    tx_lcq_idle |-> !head_valid[SRC_LCQ] && (fetch_count[2] == '0) &&
-      !(open_valid && sched_open_src == SRC_LCQ));
+  assert property (@(posedge clk) disable iff (!armed) tx_lcq_idle |-> lcq_holds_none);
   a_rw_idle_empty :
-  assert property (@(posedge clk) disable iff (!armed)
-    tx_rw_idle |-> !head_valid[SRC_RW] && (fetch_count[1] == '0) &&
-      !(open_valid && sched_open_src == SRC_RW));
+  assert property (@(posedge clk) disable iff (!armed) tx_rw_idle |-> rw_holds_none);
 
   // Abort path
   a_abort_in_order :

@@ -611,24 +611,32 @@ module edy_tx_arb
 
   assign tx_err_idle = sched_idle && pack_empty;
 
-  // No header, row or open TLP of the local completer is held here. Pushes
-  // of this cycle count, so the register never shows idle beside an entry.
+  // Idle flags of the local completer and the rewriter. Pushes of this cycle
+  // count, so a flag never shows idle beside an entry. The rewriter's flush
+  // toward a down side waits for its flag, which also covers the abort queue.
+  function automatic logic holds_nothing(input logic head_is_empty, input logic head_pushed,
+                                         input logic fetch_is_empty, input logic fetch_taken,
+                                         input logic sched_busy);
+    return head_is_empty && !head_pushed && fetch_is_empty && !fetch_taken && !sched_busy;
+  endfunction
+
+  logic lcq_idle_next;
+  logic rw_idle_next;
+
+  assign lcq_idle_next = holds_nothing(
+      head_empty[SRC_LCQ], head_push[SRC_LCQ], lcq_fetch_empty, lcq_fetch_take, sched_lcq_busy
+  );
+  assign rw_idle_next = holds_nothing(
+      head_empty[SRC_RW], head_push[SRC_RW], rw_fetch_empty, rw_fetch_take, sched_rw_busy
+  ) && !abt_valid[0] && (abt_push == '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_lcq_idle <= 1'b0;
+      tx_rw_idle  <= 1'b0;
     end else begin
-      tx_lcq_idle <= head_empty[SRC_LCQ] && !head_push[SRC_LCQ] && lcq_fetch_empty &&
-          !lcq_fetch_take && !sched_lcq_busy;
-    end
-  end
-
-  // The same for the rewriter, whose flush toward a down side waits for it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_rw_idle <= 1'b0;
-    end else begin
-      tx_rw_idle <= head_empty[SRC_RW] && !head_push[SRC_RW] && rw_fetch_empty &&
-          !rw_fetch_take && !sched_rw_busy;
+      tx_lcq_idle <= lcq_idle_next;
+      tx_rw_idle  <= rw_idle_next;
     end
   end
 

@@ -1026,6 +1026,43 @@ async def test_rw_idle_through_drop(dut):
 
 
 @cocotb.test()
+async def test_rw_idle_aborts_first_down_cycle(dut):
+    """Aborts taken in the first down cycle keep tx_rw_idle low until the queue has dropped them"""
+    env = await start(dut, seed=47)
+    await env.step(4)
+    assert int(dut.tx_rw_idle.value) == 1, "rewriter part not idle before any abort"
+    env.down = True
+    env.link_up = False
+    await env.step()
+    assert not env.err_down, "the bench raised the down state early"
+    for index in range(8):
+        env.add_abort(tag=index)
+    await env.step()
+    assert env.err_down, "the first down cycle did not follow"
+    assert len(env.aborts) == 6, f"{8 - len(env.aborts)} aborts taken in the first down cycle"
+
+    queued = 0
+    for _ in range(40):
+        await env.step()
+        idle = int(dut.tx_rw_idle.value)
+        held = int(dut.u_abt_queue.count.value)
+        queued = max(queued, held)
+        if env.aborts or held:
+            assert not idle, f"cycle {env.cycle}: idle with {held} aborts queued"
+    assert queued, "no abort was ever held in the queue"
+    assert not env.abort_cycles, "an abort left toward a down side"
+    assert int(dut.tx_rw_idle.value) == 1, "not idle after the aborts were dropped"
+
+    env.expect["abt"].clear()
+    env.down = False
+    env.link_up = True
+    await env.step(4)
+    for index in range(4):
+        env.add_abort(tag=index)
+    await drain(env)
+
+
+@cocotb.test()
 async def test_split_on_one_header_credit(dut):
     """A 512-byte write cut in four at a max payload of 128 bytes, one posted header credit returned
     late, then a short unaligned write and two reads behind it"""
