@@ -448,7 +448,8 @@ every piece on a lower tag that landed while the expired request waited went ahe
 read path unit run (32 tags, a 1 us timeout), 28 reads of 512 bytes whose last completions
 arrived just before a two-piece read's expiring tick held that read's Completer Abort until 127
 cycles after the tick. Ended pieces now have a picker of their own ahead of the landed ones, and
-a landed read piece keeps ageing until it is handed on, so it ends at its expiry like any other.
+a landed read piece keeps ageing until the service picks it, so it ends at its expiry like any
+other.
 The same case is now a test of the tracker's unit testbench, and ends within the share.
 
 Requests that expire with one tick still end one per cycle (12 of them in ``test_timeout`` end

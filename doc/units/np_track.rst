@@ -318,12 +318,15 @@ counted, and a piece issued with the tick that expires its request ends at
 once. A request that arrives already expired, or that expires while it
 waits for tags, is answered without a tag.
 
-A piece keeps ageing after it has landed, until it is handed to the rewriter, because the
+A piece keeps ageing after it has landed, until the service picks it, because the
 interface specification times a request wherever it waits in the bridge. A read whose data
 landed but still waits behind other reads at its expiry therefore ends with Completer Abort
-for its remaining bytes, and its rows are never read. Atomics are the exception: once the
-result of a native or emulated atomic has arrived, the far side has performed it, so it is
-passed on however late.
+for its remaining bytes, and its rows are never read. Once picked, the piece stops ageing and
+is sent with its data, because its command may already be registered and must agree with the
+tag's state. The look and command stages hold a piece for a few cycles unless the rewriter
+is stalled, and a piece handed to the rewriter is not timed either. Atomics are the
+exception: once the result of a native or emulated atomic has arrived, the far side has
+performed it, so it is passed on however late.
 
 A request can also expire in the input buffer while the splitter is held on
 the request ahead of it, because the far egress takes none of its pieces (no

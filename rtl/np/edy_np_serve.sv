@@ -188,9 +188,9 @@ module edy_np_serve
   assign svc_read_tag = svc_pick_tag;
 
   // Look stage. It gets the record the cycle after its read and keeps it in a register
-  // while the command stage is full. A piece's facts stay put while it waits: the
-  // splitter does not link to it, and an ended or landed piece changes no more, except
-  // that a requester going down turns it into a drop.
+  // while the command stage is full. A piece's facts stay put from here on, as the
+  // splitter does not link to it and a picked piece no longer ages. Only a requester
+  // going down still turns it into a drop.
   logic       look_move;
   logic       look_fresh_q;
   np_reply_t  look_reply_q;

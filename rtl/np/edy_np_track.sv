@@ -399,6 +399,17 @@ module edy_np_track
     end
   end
 
+  // Landed reads that the service has not picked yet
+  logic [N_TAG-1:0] tag_read_waits;
+
+  always_comb begin
+    for (int t = 0; t < N_TAG; t++) begin
+      tag_read_waits[t] = !(tag_info_q[t].atomic || tag_info_q[t].engine) &&
+                          !(look_valid_q && look_tag_q == TAG_IDX_W'(t)) &&
+                          !(svc_valid_q && svc_tag_q == TAG_IDX_W'(t));
+    end
+  end
+
   logic                 lock_pick_valid;
   logic [TAG_IDX_W-1:0] lock_pick_tag;
   logic                 lock_take;
@@ -514,11 +525,10 @@ module edy_np_track
           tag_quar_q[t] <= tag_quar_q[t] + 2'd1;
         end
 
-        // Ageing of pieces not yet handed on. A read that landed but still waits here at its
-        // expiry ends as well, because a request is timed wherever it waits in the bridge. An
-        // atomic keeps its result once it has arrived, because the far side performed it.
+        // Ageing. A landed read ages until the service picks it, so its command always
+        // matches its tag state. A landed atomic stops, as the far side has performed it.
         if (age_tick_q && tag_alloc_q[t] && !tag_served_q[t] && !tag_ended_q[t] &&
-            (tag_landed_q[t] ? !(tag_info_q[t].atomic || tag_info_q[t].engine) : tag_far_open_q[t])) begin
+            (tag_landed_q[t] ? tag_read_waits[t] : tag_far_open_q[t])) begin
           tag_age_q[t] <= tag_age_q[t] + 1'b1;
           if (tag_age_q[t] + 1'b1 >= AGE_EXPIRED) begin
             tag_ended_q[t]      <= 1'b1;
