@@ -218,7 +218,7 @@ asserts only its own.
    * - a live request that has expired ends with no run of more than 3 stalled cycles
      - ``a_trk_end_in_time``
    * - a live request ends within a fixed number of cycles after the tick that expires it
-       (8 and 16 in the proofs, 41 in the SVA)
+       (8 and 16 in the proofs, 37 in the SVA)
      - ``a_trk_end_by_bound``
 
 The SVA of the orphan rule sits at the rewriter's outputs in ``edy_np_track_chk``, where an
@@ -407,7 +407,7 @@ followed for its whole bound, the worst case included.
 The stay in both runs is the work that the service path hands on ahead of the expired request:
 its own earlier piece, which must go first, and any piece of another request on a lower tag
 that is ready by then. With two requests that is at most three commands, which is why the stay
-stops at 16, well inside the tracker's share of the specification's drain (41 cycles, see
+stops at 16, well inside the tracker's share of the specification's drain (37 cycles, see
 below).
 
 The cover run ``np_end_bound_split_cover`` (16 cycles, smtbmc with yices) reaches the three
@@ -429,11 +429,12 @@ At real scale
 The specification counts its 9T/8 + 64 cycles at the ports, from a read's last dword to the
 first beat of its Completer Abort, so the tracker may only use what the units around it leave.
 A read starts to age when it is pushed into the crossing queue, up to 8 cycles after its last
-dword arrives, and a tick in those cycles is not counted. The end leaves the TX port 5 cycles
-after the rewriter takes it, and the abort of a read in several pieces can follow up to 9 rows
-of the piece before it. Counted from the cycle after the expiring tick, that leaves the tracker
-64 - 8 - 1 - 5 - 9 = 41 cycles. The bound checker ``edy_np_track_chk`` holds
-``a_trk_end_by_bound`` with this ``DRAIN_MAX``, for requests of every shape.
+dword arrives, and a tick in those cycles is not counted. In the rewriter an end can wait for up
+to 9 rows of the piece before it and for up to 4 engine completions (``ENGINE_END_RUN``), and it
+leaves the TX port 5 cycles after the rewriter takes it. Counted from the cycle after the
+expiring tick, that leaves the tracker 64 - 8 - 1 - 9 - 4 - 5 = 37 cycles. The bound checker
+``edy_np_track_chk`` holds ``a_trk_end_by_bound`` with this ``DRAIN_MAX``, for requests of every
+shape.
 
 The latencies were read in ``test_timeout`` with a probe that only prints, bound into the top
 level of a scratch build. The expiring tick came at most 6.75 cycles past 9T/8 after the read's
@@ -481,7 +482,7 @@ for the steps within its depth, counted from reset.
   acceptance with age ``a``. With reads of up to two pieces and no native atomic it ends at
   most 16 cycles after it expired (``np_end_bound_split`` to 27 cycles). At real scale no bound
   is proved (see At real scale above). The SVA
-  ``a_trk_end_by_bound`` checks the tracker's share of 41 cycles, and the top-level
+  ``a_trk_end_by_bound`` checks the tracker's share of 37 cycles, and the top-level
   ``a_completion_in_time`` the whole 9T/8 + 64 from the request path's input to the rewriter's
   output, in every simulation.
 

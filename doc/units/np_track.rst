@@ -277,13 +277,16 @@ be in the queue unless they were read ahead of their header.
 The completions of the atomic engine wait in two flop entries in the rewriter, so
 the ready toward the engine comes from a flop, and they take the piece stage when the
 tracker has no command for it, or every other time when both wait. An engine completion
-without data (a Completer Abort or a status of the far host) goes ahead of the tracker's
-commands whenever it waits, and holds the piece stage for a single header. When the far side
-drops, every atomic of the engine ends with Completer Abort, and the last of them therefore
-waits for the piece in progress (at most nine rows) and then for one cycle per abort ahead of
-it, as long as the egress takes the headers. Before, the aborts alternated with the tracker's
-pieces, so with 64 lock entries a full engine could wait behind 64 forwarded pieces. Entries that wait
-while the requester is down are dropped, as the engine drops its own (see Ending a read
+without data (a Completer Abort or a status of the far host) holds the piece stage for a
+single header and goes ahead of a waiting tracker command, but at most ``ENGINE_END_RUN``
+(4) engine completions pass one command. When the far side drops, every atomic of the engine
+ends with Completer Abort. The last of 64 then waits for the piece in progress (at most nine
+rows), for one cycle per abort ahead of it and for one tracker command per four aborts, as long
+as the egress takes the headers. A tracker end in turn waits in the rewriter for at most the
+piece in progress and four engine completions, and the tracker's share of the timeout drain
+leaves room for both. For example, a read that expires while the far side's drop is ending 64
+atomics sends its Completer Abort after at most four of them, not after all 64. Entries that
+wait while the requester is down are dropped, as the engine drops its own (see Ending a read
 early).
 
 The piece of an engine read is handed over like any other, but the rewriter sends its

@@ -82,6 +82,23 @@ module edy_cpl_rewrite_chk
   assert property (@(posedge clk) disable iff (!armed) engine_buf_valid != 2'b10);
   a_engine_down_drop :
   assert property (@(posedge clk) disable iff (!armed) err_rw_req_down |-> !engine_load && !engine_push);
+
+  // Engine loads while a tracker command waits
+  int unsigned engine_passed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_passed_q <= 0;
+    end else if (!cmd_buf_valid[0] || cmd_accept) begin
+      engine_passed_q <= 0;
+    end else if (engine_load) begin
+      engine_passed_q <= engine_passed_q + 1;
+    end
+  end
+
+  a_engine_run :
+  assert property (@(posedge clk) disable iff (!armed) engine_passed_q <= ENGINE_END_RUN);
+
   a_abort_ready_room :
   assert property (@(posedge clk) disable iff (!armed) abort_ready == !abort_buf_valid[1]);
   a_abort_no_gap :

@@ -6,12 +6,11 @@ module edy_np_track_chk
 #(
     parameter int unsigned N_TAG     = N_TAG_DEF,
     parameter int unsigned STALL_MAX = 3,
-    // The specification's 64 cycles past 9T/8 are counted at the ports, so the tracker gets
-    // what the units around it leave. A read starts to age up to 8 cycles after its last dword
-    // arrives, we count from the cycle after the expiring tick, an end reaches the TX port 5
-    // cycles after the rewriter takes it, and the abort of a read in several pieces can follow
-    // up to 9 rows of its earlier piece there.
-    parameter int unsigned DRAIN_MAX = 64 - 8 - 1 - 5 - 9
+    // The 64 cycles past 9T/8 are counted at the ports, and the tracker gets what is left.
+    // A read starts to age up to 8 cycles after its last dword, we count from the cycle
+    // after the expiring tick, and in the rewriter an end can wait for the rows of the piece
+    // ahead and for ENGINE_END_RUN engine completions, then takes 5 cycles to the port.
+    parameter int unsigned DRAIN_MAX = 64 - 8 - 1 - SLOT_ROWS - ENGINE_END_RUN - 5
 ) (
     input logic clk,
     input logic rst_n,

@@ -67,6 +67,7 @@ module edy_cpl_rewrite
   localparam int unsigned HDR_DEPTH = 4;
   localparam int unsigned ROW_DEPTH = 8;
   localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1);
+  localparam int unsigned ENGINE_RUN_W = $clog2(ENGINE_END_RUN + 1);
 
   // Global row index of a slot row, nine rows per tag
   /* verilator lint_off UNUSEDSIGNAL */
@@ -242,6 +243,8 @@ module edy_cpl_rewrite
   logic                               engine_load;
   logic                               engine_end;
   logic                               engine_turn_q;
+  logic                               engine_first;
+  logic     [       ENGINE_RUN_W-1:0] engine_run_q;
   logic                               piece_engine_q;
   logic                               piece_to_engine_q;
   row_t                               engine_row_q;
@@ -323,7 +326,7 @@ module edy_cpl_rewrite
   assign frag_conflict = frag_valid_q && (cmd.action == ACT_FORWARD) &&
                          ((cmd.head_frag && !frag_tail_q) || (cmd.tail_frag && frag_tail_q));
   assign cmd_accept = cmd_valid && (!piece_valid_q || piece_done) && !frag_conflict &&
-                      !(engine_valid && (engine_turn_q || engine_end));
+                      !(engine_valid && engine_first);
   assign cmd_load = cmd_accept;
 
   // Rows read, reported from a flop a cycle late, which only holds the tag a cycle longer
@@ -365,14 +368,15 @@ module edy_cpl_rewrite
 
   assign rw_atm_cpl_ready = engine_buf_room_q;
 
-  // Engine completions take the piece stage when the tracker has nothing for it, or
-  // every other time both wait, so a stream of read data cannot hold them back for long.
-  // One without data goes first whenever it waits. A far side's drop ends every atomic of
-  // the engine with Completer Abort, and each takes the piece stage for a single header, so
-  // a full engine answers in about as many cycles as it holds atomics.
-  assign engine_end  = engine_cpl.status != CPL_SC;
-  assign engine_load = engine_valid && !err_rw_req_down && (!piece_valid_q || piece_done) &&
-                       (!cmd_valid || engine_turn_q || engine_end);
+  // Engine completions take the piece stage when the tracker has nothing for it, or every
+  // other time both wait. Ends without data go first, because a far side's drop ends the
+  // whole engine at one header each, but at most ENGINE_END_RUN engine completions pass a
+  // waiting command, so a tracker end never waits behind the whole engine.
+  assign engine_end   = engine_cpl.status != CPL_SC;
+  assign engine_first = engine_turn_q ||
+                        (engine_end && engine_run_q != ENGINE_RUN_W'(ENGINE_END_RUN));
+  assign engine_load  = engine_valid && !err_rw_req_down && (!piece_valid_q || piece_done) &&
+                        (!cmd_valid || engine_first);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,6 +385,17 @@ module edy_cpl_rewrite
       engine_turn_q <= 1'b0;
     end else if (cmd_accept && engine_valid) begin
       engine_turn_q <= 1'b1;
+    end
+  end
+
+  // Engine loads that passed a waiting command
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_run_q <= '0;
+    end else if (!cmd_valid || cmd_accept) begin
+      engine_run_q <= '0;
+    end else if (engine_load) begin
+      engine_run_q <= engine_run_q + ENGINE_RUN_W'(1);
     end
   end
 

@@ -8,6 +8,8 @@ package edy_np_pkg;
   localparam int unsigned FRAG_W = FRAG_DW * 32;
   localparam int unsigned SLOT_ROW_W = 4;
   localparam int unsigned BYTE_POS_W = 11;
+  // Engine completions that may pass a waiting tracker command
+  localparam int unsigned ENGINE_END_RUN = 4;
 
   // What the rewriter makes of one piece
   typedef enum logic [1:0] {
