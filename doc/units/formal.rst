@@ -455,7 +455,9 @@ The same case is now a test of the tracker's unit testbench, and ends within the
 
 Requests that expire with one tick still end one per cycle (12 of them in ``test_timeout`` end
 3 to 14 cycles after it), which the interface specification allows (Completion timeout). The
-checker therefore does not count a cycle in which another expired request ends.
+checker keeps the tick at which each request expired, and does not count a cycle in which a
+request that expired at the same or an earlier tick ends. A request that expired at a later tick
+gives no such credit, so a run of late ends cannot hide a request starved behind it.
 
 What is proved of the invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -747,11 +749,11 @@ counted beats (with the limit lowered to 7 the assertion fires 6 times, at 8 nev
 the 9-beat worst case that the prover found. The tracker's assertions passed in the read path
 unit tests at 32, 256 and 512 tags on Verilator and at 256 tags on the simulator of the make
 include (``make -C dv/unit/np_track sim-test``), the latter before ``a_trk_end_by_bound`` took
-its share of 41 cycles. With the stall limit lowered to 0, ``a_trk_end_in_time`` fires in
-``test_timeout_short`` on both. With the share of 41 cycles, ``a_trk_end_by_bound`` passes in the
-read path unit tests at 32, 256 and 512 tags on Verilator (``make -C dv/unit/np_track``, 10, 26
-and 12 tests) and in the top-level modules ``test_timeout`` (5 tests) and ``test_reads`` (14
-tests) (``make -C dv test``). In ``test_timeout`` the longest stay after expiry of host A's
+its share of the drain. With the stall limit lowered to 0, ``a_trk_end_in_time`` fires in
+``test_timeout_short`` on both. With the share of 37 cycles and the exemption limited to ends of
+the same or an earlier tick, ``a_trk_end_by_bound`` passes in the read path unit tests at 32, 256
+and 512 tags on Verilator (``make -C dv/unit/np_track``, 12, 29 and 14 tests) and in the
+top-level modules ``test_timeout`` (5 tests) and ``test_reads`` (14 tests) (``make -C dv test``). In ``test_timeout`` the longest stay after expiry of host A's
 reads is 14 cycles, and in ``test_reads`` none of them times out. With its limit lowered to 2
 cycles the assertion fired in ``test_timeout_short``, in a run made before the share and not
 repeated. At the top level ``a_trk_end_in_time`` fired in ``test_dr4_timeout_from_acceptance``

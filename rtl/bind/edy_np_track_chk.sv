@@ -284,6 +284,9 @@ module edy_np_track_chk
   logic        [ 3:0] trk_age         [N_ORIG];
   int unsigned        trk_stall       [N_ORIG];
   int unsigned        trk_drain       [N_ORIG];
+  int unsigned        trk_expiry      [N_ORIG];
+  int unsigned        trk_ticks;
+  int unsigned        trk_late_tick;
   logic               trk_lck_take;
   logic               trk_atm_take;
   logic               trk_cmd_take;
@@ -337,11 +340,19 @@ module edy_np_track_chk
         trk_late = 1'b1;
       end
     end
-    // An end that came after the request's expiry
-    trk_late_end = trk_cmd_end && trk_cmd_live && trk_drain[trk_rw_cmd.rec.tag] != 0;
+    // Ends of expired requests, and the earliest tick they expired at
+    trk_late_end  = 1'b0;
+    trk_late_tick = '1;
+    if (trk_cmd_end && trk_cmd_live && trk_age[c] == AGE_EXPIRED) begin
+      trk_late_end  = 1'b1;
+      trk_late_tick = trk_expiry[c];
+    end
     for (int k = 0; k < 2; k++) begin
-      if (trk_abort_take[k] && trk_abort_live[k] && trk_drain[trk_rw_abort[k].rec.tag] != 0) begin
-        trk_late_end = 1'b1;
+      c = trk_rw_abort[k].rec.tag;
+      if (trk_abort_take[k] && trk_abort_live[k] && trk_age[c] == AGE_EXPIRED &&
+          trk_expiry[c] < trk_late_tick) begin
+        trk_late_end  = 1'b1;
+        trk_late_tick = trk_expiry[c];
       end
     end
   end
@@ -357,8 +368,13 @@ module edy_np_track_chk
         trk_age[t]    <= '0;
         trk_stall[t]  <= 0;
         trk_drain[t]  <= 0;
+        trk_expiry[t] <= 0;
       end
+      trk_ticks <= 0;
     end else begin
+      if (trk_oq_age_tick) begin
+        trk_ticks <= trk_ticks + 1;
+      end
       for (int t = 0; t < N_ORIG; t++) begin
         trk_age[t] <= trk_aged(trk_age[t], trk_oq_age_tick);
         if (trk_open[t] && trk_age[t] == AGE_EXPIRED && trk_stall_cycle) begin
@@ -366,8 +382,13 @@ module edy_np_track_chk
         end else if (trk_handed) begin
           trk_stall[t] <= 0;
         end
-        // Expired requests end one per cycle, so a cycle that ends another one is not counted
-        if (trk_open[t] && trk_age[t] == AGE_EXPIRED && !trk_late_end) begin
+        if (trk_oq_age_tick && trk_age[t] == AGE_EXPIRED - AGE_W'(1)) begin
+          trk_expiry[t] <= trk_ticks;
+        end
+        // Requests that expire at one tick end one per cycle, so a cycle that ends one that
+        // expired at the same or an earlier tick is not counted
+        if (trk_open[t] && trk_age[t] == AGE_EXPIRED &&
+            !(trk_late_end && trk_late_tick <= trk_expiry[t])) begin
           trk_drain[t] <= trk_drain[t] + 1;
         end
         if (trk_open[t] && err_trk_req_down) begin
@@ -395,6 +416,7 @@ module edy_np_track_chk
         trk_age[lck_trk_np.req.hdr.tag] <= trk_aged(lck_trk_np.req.age, trk_oq_age_tick);
         trk_stall[lck_trk_np.req.hdr.tag] <= 0;
         trk_drain[lck_trk_np.req.hdr.tag] <= 0;
+        trk_expiry[lck_trk_np.req.hdr.tag] <= trk_ticks;
       end
       if (trk_atm_take) begin
         trk_open[atm_trk_rd.lck.req.hdr.tag] <= 1'b1;
@@ -406,6 +428,7 @@ module edy_np_track_chk
         trk_age[atm_trk_rd.lck.req.hdr.tag] <= trk_aged(atm_trk_rd.lck.req.age, trk_oq_age_tick);
         trk_stall[atm_trk_rd.lck.req.hdr.tag] <= 0;
         trk_drain[atm_trk_rd.lck.req.hdr.tag] <= 0;
+        trk_expiry[atm_trk_rd.lck.req.hdr.tag] <= trk_ticks;
       end
     end
   end
