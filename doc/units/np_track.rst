@@ -272,7 +272,9 @@ row's header yet. We therefore show a row only once its header is in the header 
 count of the rows owed by queued headers rises with each data header and falls with each
 row taken, and the row valids are flops loaded from the queue's next state and that count.
 The rows of a header pushed in cycle t are counted from cycle t + 1, which is before they can
-be in the queue unless they were read ahead of their header.
+be in the queue unless they were read ahead of their header. The count never passes
+``OWED_MAX`` (18), because rows owed but not yet taken are in the row queue (8), in the read
+pipe (1) or in the piece in progress (9 at most), so it is 5 bits wide.
 
 The completions of the atomic engine wait in two flop entries in the rewriter, so
 the ready toward the engine comes from a flop, and they take the piece stage when the

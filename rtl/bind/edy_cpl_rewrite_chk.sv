@@ -36,7 +36,7 @@ module edy_cpl_rewrite_chk
     input logic     [$clog2(4+1)-1:0] hdr_count,
     input logic                       row_push,
     input logic     [$clog2(8+1)-1:0] row_trim,
-    input logic     [            7:0] rows_owed,
+    input logic     [     OWED_W-1:0] rows_owed,
     input logic                       piece_valid,
     input logic                       rw_err_flush_done,
 
@@ -81,7 +81,8 @@ module edy_cpl_rewrite_chk
   a_engine_no_gap :
   assert property (@(posedge clk) disable iff (!armed) engine_buf_valid != 2'b10);
   a_engine_down_drop :
-  assert property (@(posedge clk) disable iff (!armed) err_rw_req_down |-> !engine_load && !engine_push);
+  assert property (@(posedge clk) disable iff (!armed)
+      err_rw_req_down |-> !engine_load && !engine_push);
 
   // Engine loads while a tracker command waits
   int unsigned engine_passed_q;
@@ -184,11 +185,11 @@ module edy_cpl_rewrite_chk
   a_trim_held :
   assert property (@(posedge clk) disable iff (!armed) row_trim <= row_count);
   a_rows_owed_bound :
-  assert property (@(posedge clk) disable iff (!armed) rows_owed <= 8'(8 + SLOT_ROWS + 1));
+  assert property (@(posedge clk) disable iff (!armed) rows_owed <= OWED_W'(OWED_MAX));
   // With no piece and no row on its way, every row owed by a queued header is in the queue
   a_rows_owed :
   assert property (@(posedge clk) disable iff (!armed)
-      !piece_valid && !read_valid_q && row_trim == '0 |-> rows_owed == 8'(row_count));
+      !piece_valid && !read_valid_q && row_trim == '0 |-> rows_owed == OWED_W'(row_count));
 
   // One access per bank and cycle, writes first
   a_read_after_write :
@@ -228,13 +229,16 @@ module edy_cpl_rewrite_chk
   assert property (@(posedge clk) disable iff (!armed)
       rw_err_flush_done && err_rw_req_down |=> rw_err_flush_done);
   a_flush_only_down :
-  assert property (@(posedge clk) disable iff (!armed) rw_err_flush_done |-> $past(err_rw_req_down));
+  assert property (@(posedge clk) disable iff (!armed) rw_err_flush_done |-> $past(
+      err_rw_req_down
+  ));
 
   c_flush_done :
   cover property (@(posedge clk) disable iff (!armed) $rose(rw_err_flush_done));
   c_split_cpl :
   cover property (@(posedge clk) disable iff (!armed)
-      hdr_push && hdr_wdata.hdr.fmt[1] && hdr_wdata.hdr.byte_count != 12'(hdr_wdata.hdr.length * 4));
+      hdr_push && hdr_wdata.hdr.fmt[1] &&
+      hdr_wdata.hdr.byte_count != 12'(hdr_wdata.hdr.length * 4));
   c_abort :
   cover property (@(posedge clk) disable iff (!armed) hdr_push && hdr_wdata.no_stamp);
 

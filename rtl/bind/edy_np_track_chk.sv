@@ -131,13 +131,15 @@ module edy_np_track_chk
                  longint'(US_CYCLES) * 9 / 8 + longint'(SLACK);
 
   always_comb begin
-    final_matches = open_valid[hdr_wdata.hdr.tag] && open_req_id[hdr_wdata.hdr.tag] == hdr_wdata.hdr.req_id;
+    final_matches = open_valid[hdr_wdata.hdr.tag] &&
+                    open_req_id[hdr_wdata.hdr.tag] == hdr_wdata.hdr.req_id;
     for (int k = 0; k < 2; k++) begin
       abort_matches[k] = open_valid[abort_wdata[k].hdr.tag] &&
                          open_req_id[abort_wdata[k].hdr.tag] == abort_wdata[k].hdr.req_id;
       abort_after_data[k] = abort_matches[k] && open_sent[abort_wdata[k].hdr.tag];
     end
-    tag_reused = oq_trk_np_valid && trk_oq_np_ready && !take_orphan && open_valid[oq_trk_np.hdr.tag] &&
+    tag_reused = oq_trk_np_valid && trk_oq_np_ready && !take_orphan &&
+                 open_valid[oq_trk_np.hdr.tag] &&
                  open_req_id[oq_trk_np.hdr.tag] == oq_trk_np.hdr.req_id;
     overdue = 1'b0;
     for (int t = 0; t < N_ORIG; t++) begin
@@ -188,7 +190,8 @@ module edy_np_track_chk
 
   // Every accepted request gets exactly one final completion, within the timeout bound
   a_final_has_request :
-  assert property (@(posedge clk) disable iff (!armed) final_push && !err_trk_req_down |-> final_matches);
+  assert property (@(posedge clk) disable iff (!armed)
+      final_push && !err_trk_req_down |-> final_matches);
   for (genvar k = 0; k < 2; k++) begin : g_abort
     a_abort_has_request :
     assert property (@(posedge clk) disable iff (!armed)
@@ -249,7 +252,8 @@ module edy_np_track_chk
   assert property (@(posedge clk) disable iff (!armed) trk_rw_wr.row_valid != 2'b10);
   a_rows_in_slot :
   assert property (@(posedge clk) disable iff (!armed)
-      trk_rw_wr.row_valid[0] |-> 32'(trk_rw_wr.row_first) + 32'(trk_rw_wr.row_valid[1]) < SLOT_ROWS);
+      trk_rw_wr.row_valid[0] |->
+      32'(trk_rw_wr.row_first) + 32'(trk_rw_wr.row_valid[1]) < SLOT_ROWS);
   a_rows_in_buffer :
   assert property (@(posedge clk) disable iff (!armed)
       trk_rw_wr.row_valid[0] |-> 32'(trk_rw_wr.row_slot) < N_TAG);
@@ -329,7 +333,8 @@ module edy_np_track_chk
                      (trk_ended[c] && trk_req_id[c] == trk_rw_cmd.rec.req_id);
     for (int k = 0; k < 2; k++) begin
       trk_abort_take[k] = trk_rw_abort_valid[k] && rw_trk_abort_ready;
-      trk_abort_live[k] = trk_open[trk_rw_abort[k].rec.tag] && !trk_orphan[trk_rw_abort[k].rec.tag] &&
+      trk_abort_live[k] = trk_open[trk_rw_abort[k].rec.tag] &&
+                          !trk_orphan[trk_rw_abort[k].rec.tag] &&
                           trk_req_id[trk_rw_abort[k].rec.tag] == trk_rw_abort[k].rec.req_id;
     end
     trk_stalled = 1'b0;

@@ -368,10 +368,8 @@ module edy_cpl_rewrite
 
   assign rw_atm_cpl_ready = engine_buf_room_q;
 
-  // Engine completions take the piece stage when the tracker has nothing for it, or every
-  // other time both wait. Ends without data go first, because a far side's drop ends the
-  // whole engine at one header each, but at most ENGINE_END_RUN engine completions pass a
-  // waiting command, so a tracker end never waits behind the whole engine.
+  // Engine ends go ahead of a waiting command, so a far side's drop clears the engine fast,
+  // but at most ENGINE_END_RUN engine completions pass one command. Otherwise the two alternate.
   assign engine_end   = engine_cpl.status != CPL_SC;
   assign engine_first = engine_turn_q ||
                         (engine_end && engine_run_q != ENGINE_RUN_W'(ENGINE_END_RUN));
@@ -527,10 +525,10 @@ module edy_cpl_rewrite
   end
 
   // Rows of a data header pushed in this cycle, from the row of its first byte to that of its last
-  logic [7:0] hdr_rows;
+  logic [OWED_W-1:0] hdr_rows;
 
   assign hdr_rows = (hdr_push && piece_q.action == ACT_FORWARD && !piece_hdr_done_q) ?
-                    8'((({1'b0, chunk_end} + 12'd63) >> 6) - 12'(piece_pos_q >> 6)) : '0;
+                    OWED_W'((({1'b0, chunk_end} + 12'd63) >> 6) - 12'(piece_pos_q >> 6)) : '0;
 
   // Header and row steps of this cycle
   always_comb begin
@@ -750,17 +748,16 @@ module edy_cpl_rewrite
   assign rw_tx_cpl_valid = hdr_head_valid[0];
   assign rw_tx_cpl       = hdr_head[0];
 
-  // Flush toward a requester that went down. The error unit keeps the side down until
-  // neither we nor the egress hold anything of the old link and we can queue nothing more,
-  // because the egress drops what it is handed only while the side is down. A piece that is
-  // discarded, or whose rows go to the engine, queues nothing once the rows of its queued
-  // headers have been read, and every command loaded while down is discarded.
+  // Flush toward a requester that went down. The side stays down until neither we nor the
+  // egress hold anything of the old link, because the egress drops what it gets only while
+  // the side is down.
   logic piece_quiet;
   logic row_kept_q;
   logic flush_done_q;
 
   assign piece_quiet = !piece_valid_q || piece_to_engine_q ||
-                       (piece_discard_q && (piece_rows_done_q || ({1'b0, piece_row_q} >= rows_covered)));
+                       (piece_discard_q &&
+                        (piece_rows_done_q || ({1'b0, piece_row_q} >= rows_covered)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

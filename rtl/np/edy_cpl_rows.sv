@@ -9,8 +9,7 @@ module edy_cpl_rows
     localparam int unsigned BANK_ADDR_W = $clog2(BANK_DEPTH),
     localparam int unsigned TAG_IDX_W   = $clog2(N_TAG),
     localparam int unsigned ROW_DEPTH   = 8,
-    localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1),
-    localparam int unsigned OWED_W      = 8
+    localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -183,8 +182,8 @@ module edy_cpl_rows
       logic [5:0] index;
       position = {1'b0, read_row_q[0], 4'(d)};
       index    = position - {2'b00, head_frag_q.offset};
-      if (!read_engine_q && read_head_q && read_row_q <= SLOT_ROW_W'(1) && position >= {2'b00, head_frag_q.offset} &&
-          index < {3'b000, head_frag_q.count}) begin
+      if (!read_engine_q && read_head_q && read_row_q <= SLOT_ROW_W'(1) &&
+          position >= {2'b00, head_frag_q.offset} && index < {3'b000, head_frag_q.count}) begin
         row_out[32*d+:32] = head_dwords[index[2:0]];
       end
       // A count above the fragment's five dwords never comes from the tracker, and the bound
@@ -225,12 +224,8 @@ module edy_cpl_rows
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // A row is shown to the egress only once its header is queued. The egress fetches every
-  // row it is shown, and a row read ahead of its header must still be here if a drop of
-  // the requester trims it. The rows of a header queued in this cycle are counted from the
-  // next, which delays only a row that was read ahead. The count stays below 19: rows owed
-  // but not yet taken are in this queue (8), in the read pipe (1) or not yet read, and only
-  // the piece in progress has rows not yet read (9 at most, since no piece passes 512 bytes).
+  // A row is shown to the egress only once its header is queued, because the egress fetches
+  // every row it is shown and a drop of the requester may still trim a row read ahead.
   assign owed_left = owed_q - OWED_W'(row_taken[0]) - OWED_W'(row_taken[1] && row_taken[0]);
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -61,7 +61,7 @@ module edy_np_pick #(
   assign pick_valid = (group_hot & group_live) != '0;
 
   // Some request was registered, whether or not it is still live
-  assign pick_any = group_any_q != '0;
+  assign pick_any   = group_any_q != '0;
 
   // Next summaries without the index taken now
   always_comb begin

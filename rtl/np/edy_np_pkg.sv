@@ -10,6 +10,9 @@ package edy_np_pkg;
   localparam int unsigned BYTE_POS_W = 11;
   // Engine completions that may pass a waiting tracker command
   localparam int unsigned ENGINE_END_RUN = 4;
+  // Rows owed to the egress: a full row queue, the read pipe and the piece in progress
+  localparam int unsigned OWED_MAX = 8 + 1 + SLOT_ROWS;
+  localparam int unsigned OWED_W = $clog2(OWED_MAX + 1);
 
   // What the rewriter makes of one piece
   typedef enum logic [1:0] {

@@ -184,8 +184,8 @@ module edy_np_serve
 
   // The picked tag is read whether or not the look stage can take it this cycle, so the
   // bank address never waits for the rewriter's ready
-  assign svc_read     = svc_pick_valid;
-  assign svc_read_tag = svc_pick_tag;
+  assign svc_read       = svc_pick_valid;
+  assign svc_read_tag   = svc_pick_tag;
 
   // Look stage. It gets the record the cycle after its read and keeps it in a register
   // while the command stage is full. A piece's facts stay put from here on, as the

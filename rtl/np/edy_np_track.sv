@@ -355,11 +355,11 @@ module edy_np_track
   // always free.
   localparam int unsigned READING_DEPTH = 8;
 
-  logic [    N_TAG-1:0]                reading_q;
+  logic [        N_TAG-1:0]                reading_q;
   logic [READING_DEPTH-1:0][TAG_IDX_W-1:0] reading_list_q;
-  logic [            2:0]              reading_write_q;
-  logic [            2:0]              reading_read_q;
-  logic                                reading_push;
+  logic [              2:0]                reading_write_q;
+  logic [              2:0]                reading_read_q;
+  logic                                    reading_push;
 
   assign reading_push = svc_fire && svc_cmd.action == ACT_FORWARD;
 
