@@ -218,7 +218,7 @@ asserts only its own.
    * - a live request that has expired ends with no run of more than 3 stalled cycles
      - ``a_trk_end_in_time``
    * - a live request ends within a fixed number of cycles after the tick that expires it
-       (8 and 16 in the proofs, 41 in the SVA)
+       (8 and 16 in the proofs, 37 in the SVA)
      - ``a_trk_end_by_bound``
 
 The SVA of the orphan rule sits at the rewriter's outputs in ``edy_np_track_chk``, where an
@@ -407,7 +407,7 @@ followed for its whole bound, the worst case included.
 The stay in both runs is the work that the service path hands on ahead of the expired request:
 its own earlier piece, which must go first, and any piece of another request on a lower tag
 that is ready by then. With two requests that is at most three commands, which is why the stay
-stops at 16, well inside the tracker's share of the specification's drain (41 cycles, see
+stops at 16, well inside the tracker's share of the specification's drain (37 cycles, see
 below).
 
 The cover run ``np_end_bound_split_cover`` (16 cycles, smtbmc with yices) reaches the three
@@ -429,11 +429,12 @@ At real scale
 The specification counts its 9T/8 + 64 cycles at the ports, from a read's last dword to the
 first beat of its Completer Abort, so the tracker may only use what the units around it leave.
 A read starts to age when it is pushed into the crossing queue, up to 8 cycles after its last
-dword arrives, and a tick in those cycles is not counted. The end leaves the TX port 5 cycles
-after the rewriter takes it, and the abort of a read in several pieces can follow up to 9 rows
-of the piece before it. Counted from the cycle after the expiring tick, that leaves the tracker
-64 - 8 - 1 - 5 - 9 = 41 cycles. The bound checker ``edy_np_track_chk`` holds
-``a_trk_end_by_bound`` with this ``DRAIN_MAX``, for requests of every shape.
+dword arrives, and a tick in those cycles is not counted. In the rewriter an end can wait for up
+to 9 rows of the piece before it and for up to 4 engine completions (``ENGINE_END_RUN``), and it
+leaves the TX port 5 cycles after the rewriter takes it. Counted from the cycle after the
+expiring tick, that leaves the tracker 64 - 8 - 1 - 9 - 4 - 5 = 37 cycles. The bound checker
+``edy_np_track_chk`` holds ``a_trk_end_by_bound`` with this ``DRAIN_MAX``, for requests of every
+shape.
 
 The latencies were read in ``test_timeout`` with a probe that only prints, bound into the top
 level of a scratch build. The expiring tick came at most 6.75 cycles past 9T/8 after the read's
@@ -448,14 +449,16 @@ every piece on a lower tag that landed while the expired request waited went ahe
 read path unit run (32 tags, a 1 us timeout), 28 reads of 512 bytes whose last completions
 arrived just before a two-piece read's expiring tick held that read's Completer Abort until 127
 cycles after the tick. Ended pieces now have a picker of their own ahead of the landed ones, and
-a landed read piece keeps ageing until it is handed on, so it ends at its expiry like any other.
-The same case is now a test of the tracker's unit testbench, and ends within the share. The
-tracker proofs of this description, their worst cases and their run times are those of the
-tracker before this change. They have not been run on the changed tracker.
+a landed read piece keeps ageing until the service picks it, so it ends at its expiry like any
+other. The same case is now a test of the tracker's unit testbench, and ends within the share.
+The worst cases and run times given in this description were measured before this change, and
+the proofs pass on the changed tracker (``make formal``).
 
 Requests that expire with one tick still end one per cycle (12 of them in ``test_timeout`` end
 3 to 14 cycles after it), which the interface specification allows (Completion timeout). The
-checker therefore does not count a cycle in which another expired request ends.
+checker keeps the tick at which each request expired, and does not count a cycle in which a
+request that expired at the same or an earlier tick ends. A request that expired at a later tick
+gives no such credit, so a run of late ends cannot hide a request starved behind it.
 
 What is proved of the invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -482,7 +485,7 @@ for the steps within its depth, counted from reset.
   acceptance with age ``a``. With reads of up to two pieces and no native atomic it ends at
   most 16 cycles after it expired (``np_end_bound_split`` to 27 cycles). At real scale no bound
   is proved (see At real scale above). The SVA
-  ``a_trk_end_by_bound`` checks the tracker's share of 41 cycles, and the top-level
+  ``a_trk_end_by_bound`` checks the tracker's share of 37 cycles, and the top-level
   ``a_completion_in_time`` the whole 9T/8 + 64 from the request path's input to the rewriter's
   output, in every simulation.
 
@@ -748,11 +751,11 @@ counted beats (with the limit lowered to 7 the assertion fires 6 times, at 8 nev
 the 9-beat worst case that the prover found. The tracker's assertions passed in the read path
 unit tests at 32, 256 and 512 tags on Verilator and at 256 tags on the simulator of the make
 include (``make -C dv/unit/np_track sim-test``), the latter before ``a_trk_end_by_bound`` took
-its share of 41 cycles. With the stall limit lowered to 0, ``a_trk_end_in_time`` fires in
-``test_timeout_short`` on both. With the share of 41 cycles, ``a_trk_end_by_bound`` passes in the
-read path unit tests at 32, 256 and 512 tags on Verilator (``make -C dv/unit/np_track``, 10, 26
-and 12 tests) and in the top-level modules ``test_timeout`` (5 tests) and ``test_reads`` (14
-tests) (``make -C dv test``). In ``test_timeout`` the longest stay after expiry of host A's
+its share of the drain. With the stall limit lowered to 0, ``a_trk_end_in_time`` fires in
+``test_timeout_short`` on both. With the share of 37 cycles and the exemption limited to ends of
+the same or an earlier tick, ``a_trk_end_by_bound`` passes in the read path unit tests at 32, 256
+and 512 tags on Verilator (``make -C dv/unit/np_track``, 12, 29 and 14 tests) and in the
+top-level modules ``test_timeout`` (5 tests) and ``test_reads`` (14 tests) (``make -C dv test``). In ``test_timeout`` the longest stay after expiry of host A's
 reads is 14 cycles, and in ``test_reads`` none of them times out. With its limit lowered to 2
 cycles the assertion fired in ``test_timeout_short``, in a run made before the share and not
 repeated. At the top level ``a_trk_end_in_time`` fired in ``test_dr4_timeout_from_acceptance``

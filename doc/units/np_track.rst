@@ -272,18 +272,23 @@ row's header yet. We therefore show a row only once its header is in the header 
 count of the rows owed by queued headers rises with each data header and falls with each
 row taken, and the row valids are flops loaded from the queue's next state and that count.
 The rows of a header pushed in cycle t are counted from cycle t + 1, which is before they can
-be in the queue unless they were read ahead of their header.
+be in the queue unless they were read ahead of their header. The count never passes
+``OWED_MAX`` (18), because rows owed but not yet taken are in the row queue (8), in the read
+pipe (1) or in the piece in progress (9 at most), so it is 5 bits wide.
 
 The completions of the atomic engine wait in two flop entries in the rewriter, so
 the ready toward the engine comes from a flop, and they take the piece stage when the
 tracker has no command for it, or every other time when both wait. An engine completion
-without data (a Completer Abort or a status of the far host) goes ahead of the tracker's
-commands whenever it waits, and holds the piece stage for a single header. When the far side
-drops, every atomic of the engine ends with Completer Abort, and the last of them therefore
-waits for the piece in progress (at most nine rows) and then for one cycle per abort ahead of
-it, as long as the egress takes the headers. Before, the aborts alternated with the tracker's
-pieces, so with 64 lock entries a full engine could wait behind 64 forwarded pieces. Entries that wait
-while the requester is down are dropped, as the engine drops its own (see Ending a read
+without data (a Completer Abort or a status of the far host) holds the piece stage for a
+single header and goes ahead of a waiting tracker command, but at most ``ENGINE_END_RUN``
+(4) engine completions pass one command. When the far side drops, every atomic of the engine
+ends with Completer Abort. The last of 64 then waits for the piece in progress (at most nine
+rows), for one cycle per abort ahead of it and for one tracker command per four aborts, as long
+as the egress takes the headers. A tracker end in turn waits in the rewriter for at most the
+piece in progress and four engine completions, and the tracker's share of the timeout drain
+leaves room for both. For example, a read that expires while the far side's drop is ending 64
+atomics sends its Completer Abort after at most four of them, not after all 64. Entries that
+wait while the requester is down are dropped, as the engine drops its own (see Ending a read
 early).
 
 The piece of an engine read is handed over like any other, but the rewriter sends its
@@ -318,12 +323,15 @@ counted, and a piece issued with the tick that expires its request ends at
 once. A request that arrives already expired, or that expires while it
 waits for tags, is answered without a tag.
 
-A piece keeps ageing after it has landed, until it is handed to the rewriter, because the
+A piece keeps ageing after it has landed, until the service picks it, because the
 interface specification times a request wherever it waits in the bridge. A read whose data
 landed but still waits behind other reads at its expiry therefore ends with Completer Abort
-for its remaining bytes, and its rows are never read. Atomics are the exception: once the
-result of a native or emulated atomic has arrived, the far side has performed it, so it is
-passed on however late.
+for its remaining bytes, and its rows are never read. Once picked, the piece stops ageing and
+is sent with its data, because its command may already be registered and must agree with the
+tag's state. The look and command stages hold a piece for a few cycles unless the rewriter
+is stalled, and a piece handed to the rewriter is not timed either. Atomics are the
+exception: once the result of a native or emulated atomic has arrived, the far side has
+performed it, so it is passed on however late.
 
 A request can also expire in the input buffer while the splitter is held on
 the request ahead of it, because the far egress takes none of its pieces (no
@@ -574,7 +582,7 @@ Results
    * - Measure
      - Result
    * - unit tests (``make -C dv/unit/np_track``)
-     - 28 of 28 pass with 256 tags, 11 of 11 with 32, 13 of 13 with 512
+     - 29 of 29 pass with 256 tags, 12 of 12 with 32, 14 of 14 with 512
    * - full table toward a side that goes down, last abort after the down event
      - 133 cycles with 256 tags, 261 cycles with 512 tags (target 400)
    * - the same with every lock entry held by an unanswered atomic and the side queue full

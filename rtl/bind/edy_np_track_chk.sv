@@ -6,12 +6,11 @@ module edy_np_track_chk
 #(
     parameter int unsigned N_TAG     = N_TAG_DEF,
     parameter int unsigned STALL_MAX = 3,
-    // The specification's 64 cycles past 9T/8 are counted at the ports, so the tracker gets
-    // what the units around it leave. A read starts to age up to 8 cycles after its last dword
-    // arrives, we count from the cycle after the expiring tick, an end reaches the TX port 5
-    // cycles after the rewriter takes it, and the abort of a read in several pieces can follow
-    // up to 9 rows of its earlier piece there.
-    parameter int unsigned DRAIN_MAX = 64 - 8 - 1 - 5 - 9
+    // The 64 cycles past 9T/8 are counted at the ports, and the tracker gets what is left.
+    // A read starts to age up to 8 cycles after its last dword, we count from the cycle
+    // after the expiring tick, and in the rewriter an end can wait for the rows of the piece
+    // ahead and for ENGINE_END_RUN engine completions, then takes 5 cycles to the port.
+    parameter int unsigned DRAIN_MAX = 64 - 8 - 1 - SLOT_ROWS - ENGINE_END_RUN - 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -132,13 +131,15 @@ module edy_np_track_chk
                  longint'(US_CYCLES) * 9 / 8 + longint'(SLACK);
 
   always_comb begin
-    final_matches = open_valid[hdr_wdata.hdr.tag] && open_req_id[hdr_wdata.hdr.tag] == hdr_wdata.hdr.req_id;
+    final_matches = open_valid[hdr_wdata.hdr.tag] &&
+                    open_req_id[hdr_wdata.hdr.tag] == hdr_wdata.hdr.req_id;
     for (int k = 0; k < 2; k++) begin
       abort_matches[k] = open_valid[abort_wdata[k].hdr.tag] &&
                          open_req_id[abort_wdata[k].hdr.tag] == abort_wdata[k].hdr.req_id;
       abort_after_data[k] = abort_matches[k] && open_sent[abort_wdata[k].hdr.tag];
     end
-    tag_reused = oq_trk_np_valid && trk_oq_np_ready && !take_orphan && open_valid[oq_trk_np.hdr.tag] &&
+    tag_reused = oq_trk_np_valid && trk_oq_np_ready && !take_orphan &&
+                 open_valid[oq_trk_np.hdr.tag] &&
                  open_req_id[oq_trk_np.hdr.tag] == oq_trk_np.hdr.req_id;
     overdue = 1'b0;
     for (int t = 0; t < N_ORIG; t++) begin
@@ -189,7 +190,8 @@ module edy_np_track_chk
 
   // Every accepted request gets exactly one final completion, within the timeout bound
   a_final_has_request :
-  assert property (@(posedge clk) disable iff (!armed) final_push && !err_trk_req_down |-> final_matches);
+  assert property (@(posedge clk) disable iff (!armed)
+      final_push && !err_trk_req_down |-> final_matches);
   for (genvar k = 0; k < 2; k++) begin : g_abort
     a_abort_has_request :
     assert property (@(posedge clk) disable iff (!armed)
@@ -250,7 +252,8 @@ module edy_np_track_chk
   assert property (@(posedge clk) disable iff (!armed) trk_rw_wr.row_valid != 2'b10);
   a_rows_in_slot :
   assert property (@(posedge clk) disable iff (!armed)
-      trk_rw_wr.row_valid[0] |-> 32'(trk_rw_wr.row_first) + 32'(trk_rw_wr.row_valid[1]) < SLOT_ROWS);
+      trk_rw_wr.row_valid[0] |->
+      32'(trk_rw_wr.row_first) + 32'(trk_rw_wr.row_valid[1]) < SLOT_ROWS);
   a_rows_in_buffer :
   assert property (@(posedge clk) disable iff (!armed)
       trk_rw_wr.row_valid[0] |-> 32'(trk_rw_wr.row_slot) < N_TAG);
@@ -285,6 +288,9 @@ module edy_np_track_chk
   logic        [ 3:0] trk_age         [N_ORIG];
   int unsigned        trk_stall       [N_ORIG];
   int unsigned        trk_drain       [N_ORIG];
+  int unsigned        trk_expiry      [N_ORIG];
+  int unsigned        trk_ticks;
+  int unsigned        trk_late_tick;
   logic               trk_lck_take;
   logic               trk_atm_take;
   logic               trk_cmd_take;
@@ -327,7 +333,8 @@ module edy_np_track_chk
                      (trk_ended[c] && trk_req_id[c] == trk_rw_cmd.rec.req_id);
     for (int k = 0; k < 2; k++) begin
       trk_abort_take[k] = trk_rw_abort_valid[k] && rw_trk_abort_ready;
-      trk_abort_live[k] = trk_open[trk_rw_abort[k].rec.tag] && !trk_orphan[trk_rw_abort[k].rec.tag] &&
+      trk_abort_live[k] = trk_open[trk_rw_abort[k].rec.tag] &&
+                          !trk_orphan[trk_rw_abort[k].rec.tag] &&
                           trk_req_id[trk_rw_abort[k].rec.tag] == trk_rw_abort[k].rec.req_id;
     end
     trk_stalled = 1'b0;
@@ -338,11 +345,19 @@ module edy_np_track_chk
         trk_late = 1'b1;
       end
     end
-    // An end that came after the request's expiry
-    trk_late_end = trk_cmd_end && trk_cmd_live && trk_drain[trk_rw_cmd.rec.tag] != 0;
+    // Ends of expired requests, and the earliest tick they expired at
+    trk_late_end  = 1'b0;
+    trk_late_tick = '1;
+    if (trk_cmd_end && trk_cmd_live && trk_age[c] == AGE_EXPIRED) begin
+      trk_late_end  = 1'b1;
+      trk_late_tick = trk_expiry[c];
+    end
     for (int k = 0; k < 2; k++) begin
-      if (trk_abort_take[k] && trk_abort_live[k] && trk_drain[trk_rw_abort[k].rec.tag] != 0) begin
-        trk_late_end = 1'b1;
+      c = trk_rw_abort[k].rec.tag;
+      if (trk_abort_take[k] && trk_abort_live[k] && trk_age[c] == AGE_EXPIRED &&
+          trk_expiry[c] < trk_late_tick) begin
+        trk_late_end  = 1'b1;
+        trk_late_tick = trk_expiry[c];
       end
     end
   end
@@ -358,8 +373,13 @@ module edy_np_track_chk
         trk_age[t]    <= '0;
         trk_stall[t]  <= 0;
         trk_drain[t]  <= 0;
+        trk_expiry[t] <= 0;
       end
+      trk_ticks <= 0;
     end else begin
+      if (trk_oq_age_tick) begin
+        trk_ticks <= trk_ticks + 1;
+      end
       for (int t = 0; t < N_ORIG; t++) begin
         trk_age[t] <= trk_aged(trk_age[t], trk_oq_age_tick);
         if (trk_open[t] && trk_age[t] == AGE_EXPIRED && trk_stall_cycle) begin
@@ -367,8 +387,13 @@ module edy_np_track_chk
         end else if (trk_handed) begin
           trk_stall[t] <= 0;
         end
-        // Expired requests end one per cycle, so a cycle that ends another one is not counted
-        if (trk_open[t] && trk_age[t] == AGE_EXPIRED && !trk_late_end) begin
+        if (trk_oq_age_tick && trk_age[t] == AGE_EXPIRED - AGE_W'(1)) begin
+          trk_expiry[t] <= trk_ticks;
+        end
+        // Requests that expire at one tick end one per cycle, so a cycle that ends one that
+        // expired at the same or an earlier tick is not counted
+        if (trk_open[t] && trk_age[t] == AGE_EXPIRED &&
+            !(trk_late_end && trk_late_tick <= trk_expiry[t])) begin
           trk_drain[t] <= trk_drain[t] + 1;
         end
         if (trk_open[t] && err_trk_req_down) begin
@@ -396,6 +421,7 @@ module edy_np_track_chk
         trk_age[lck_trk_np.req.hdr.tag] <= trk_aged(lck_trk_np.req.age, trk_oq_age_tick);
         trk_stall[lck_trk_np.req.hdr.tag] <= 0;
         trk_drain[lck_trk_np.req.hdr.tag] <= 0;
+        trk_expiry[lck_trk_np.req.hdr.tag] <= trk_ticks;
       end
       if (trk_atm_take) begin
         trk_open[atm_trk_rd.lck.req.hdr.tag] <= 1'b1;
@@ -407,6 +433,7 @@ module edy_np_track_chk
         trk_age[atm_trk_rd.lck.req.hdr.tag] <= trk_aged(atm_trk_rd.lck.req.age, trk_oq_age_tick);
         trk_stall[atm_trk_rd.lck.req.hdr.tag] <= 0;
         trk_drain[atm_trk_rd.lck.req.hdr.tag] <= 0;
+        trk_expiry[atm_trk_rd.lck.req.hdr.tag] <= trk_ticks;
       end
     end
   end

@@ -67,6 +67,7 @@ module edy_cpl_rewrite
   localparam int unsigned HDR_DEPTH = 4;
   localparam int unsigned ROW_DEPTH = 8;
   localparam int unsigned ROW_COUNT_W = $clog2(ROW_DEPTH + 1);
+  localparam int unsigned ENGINE_RUN_W = $clog2(ENGINE_END_RUN + 1);
 
   // Global row index of a slot row, nine rows per tag
   /* verilator lint_off UNUSEDSIGNAL */
@@ -242,6 +243,8 @@ module edy_cpl_rewrite
   logic                               engine_load;
   logic                               engine_end;
   logic                               engine_turn_q;
+  logic                               engine_first;
+  logic     [       ENGINE_RUN_W-1:0] engine_run_q;
   logic                               piece_engine_q;
   logic                               piece_to_engine_q;
   row_t                               engine_row_q;
@@ -323,7 +326,7 @@ module edy_cpl_rewrite
   assign frag_conflict = frag_valid_q && (cmd.action == ACT_FORWARD) &&
                          ((cmd.head_frag && !frag_tail_q) || (cmd.tail_frag && frag_tail_q));
   assign cmd_accept = cmd_valid && (!piece_valid_q || piece_done) && !frag_conflict &&
-                      !(engine_valid && (engine_turn_q || engine_end));
+                      !(engine_valid && engine_first);
   assign cmd_load = cmd_accept;
 
   // Rows read, reported from a flop a cycle late, which only holds the tag a cycle longer
@@ -365,14 +368,13 @@ module edy_cpl_rewrite
 
   assign rw_atm_cpl_ready = engine_buf_room_q;
 
-  // Engine completions take the piece stage when the tracker has nothing for it, or
-  // every other time both wait, so a stream of read data cannot hold them back for long.
-  // One without data goes first whenever it waits. A far side's drop ends every atomic of
-  // the engine with Completer Abort, and each takes the piece stage for a single header, so
-  // a full engine answers in about as many cycles as it holds atomics.
-  assign engine_end  = engine_cpl.status != CPL_SC;
-  assign engine_load = engine_valid && !err_rw_req_down && (!piece_valid_q || piece_done) &&
-                       (!cmd_valid || engine_turn_q || engine_end);
+  // Engine ends go ahead of a waiting command, so a far side's drop clears the engine fast,
+  // but at most ENGINE_END_RUN engine completions pass one command. Otherwise the two alternate.
+  assign engine_end   = engine_cpl.status != CPL_SC;
+  assign engine_first = engine_turn_q ||
+                        (engine_end && engine_run_q != ENGINE_RUN_W'(ENGINE_END_RUN));
+  assign engine_load  = engine_valid && !err_rw_req_down && (!piece_valid_q || piece_done) &&
+                        (!cmd_valid || engine_first);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,6 +383,17 @@ module edy_cpl_rewrite
       engine_turn_q <= 1'b0;
     end else if (cmd_accept && engine_valid) begin
       engine_turn_q <= 1'b1;
+    end
+  end
+
+  // Engine loads that passed a waiting command
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_run_q <= '0;
+    end else if (!cmd_valid || cmd_accept) begin
+      engine_run_q <= '0;
+    end else if (engine_load) begin
+      engine_run_q <= engine_run_q + ENGINE_RUN_W'(1);
     end
   end
 
@@ -512,10 +525,10 @@ module edy_cpl_rewrite
   end
 
   // Rows of a data header pushed in this cycle, from the row of its first byte to that of its last
-  logic [7:0] hdr_rows;
+  logic [OWED_W-1:0] hdr_rows;
 
   assign hdr_rows = (hdr_push && piece_q.action == ACT_FORWARD && !piece_hdr_done_q) ?
-                    8'((({1'b0, chunk_end} + 12'd63) >> 6) - 12'(piece_pos_q >> 6)) : '0;
+                    OWED_W'((({1'b0, chunk_end} + 12'd63) >> 6) - 12'(piece_pos_q >> 6)) : '0;
 
   // Header and row steps of this cycle
   always_comb begin
@@ -735,17 +748,16 @@ module edy_cpl_rewrite
   assign rw_tx_cpl_valid = hdr_head_valid[0];
   assign rw_tx_cpl       = hdr_head[0];
 
-  // Flush toward a requester that went down. The error unit keeps the side down until
-  // neither we nor the egress hold anything of the old link and we can queue nothing more,
-  // because the egress drops what it is handed only while the side is down. A piece that is
-  // discarded, or whose rows go to the engine, queues nothing once the rows of its queued
-  // headers have been read, and every command loaded while down is discarded.
+  // Flush toward a requester that went down. The side stays down until neither we nor the
+  // egress hold anything of the old link, because the egress drops what it gets only while
+  // the side is down.
   logic piece_quiet;
   logic row_kept_q;
   logic flush_done_q;
 
   assign piece_quiet = !piece_valid_q || piece_to_engine_q ||
-                       (piece_discard_q && (piece_rows_done_q || ({1'b0, piece_row_q} >= rows_covered)));
+                       (piece_discard_q &&
+                        (piece_rows_done_q || ({1'b0, piece_row_q} >= rows_covered)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
