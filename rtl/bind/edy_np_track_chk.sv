@@ -431,6 +431,26 @@ module edy_np_track_chk
        trk_rw_abort[0].rec.tag != trk_rw_abort[1].rec.tag) and
       (trk_cmd_end && trk_abort_take[0] |-> trk_rw_abort[0].rec.tag != trk_rw_cmd.rec.tag) and
       (trk_cmd_end && trk_abort_take[1] |-> trk_rw_abort[1].rec.tag != trk_rw_cmd.rec.tag));
+  // Once the flush is reported toward a down far side, every owed request taken before the
+  // last cycle has ended. One taken in the last cycle is seen by the flag a cycle later.
+  logic trk_owed_open;
+  logic trk_took_q;
+
+  always_comb begin
+    trk_owed_open = 1'b0;
+    for (int t = 0; t < N_ORIG; t++) begin
+      if (trk_open[t] && !trk_orphan[t]) trk_owed_open = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) trk_took_q <= 1'b0;
+    else trk_took_q <= trk_lck_take || trk_atm_take;
+  end
+
+  a_flush_ended :
+  assert property (@(posedge clk) disable iff (!armed)
+      err_trk_cpl_down && trk_err_flush_done && !trk_took_q |-> !trk_owed_open);
   a_trk_end_in_time :
   assert property (@(posedge clk) disable iff (!armed) !trk_stalled);
   // Owed requests end within the slack after the tick that expires them

@@ -615,7 +615,7 @@ module edy_np_split
   assign split_abort_go = own_abort_go || pass_go;
   assign split_log      = own_log || (pass_valid && !pass_orphan);
   assign split_abort_cmd = pass_valid ? pass_cmd : own_abort_cmd;
-  assign split_busy     = split_valid_q || (np_fifo_count != '0);
+  assign split_busy     = split_valid_q || (np_fifo_count != '0) || (inbuf_valid_q != '0);
 
   always_comb begin
     split_record                = '0;
