@@ -222,6 +222,16 @@ goes down. ``lck_flush_done`` comes from a flop and is high in the cycle
 after one in which the input ring, the side queue, the exit stage and the
 output buffer were all empty and no request was taken.
 
+The far side's down state ends only when ``lck_flush_done`` is high together
+with the flush flags of the tracker and the atomic engine. Every request that
+is inside the stage when the far side goes down, or reaches it during the down
+state, has therefore left before the far side can return, and the tracker or
+the atomic engine ends it with Completer Abort. A request stops counting
+toward ``lck_flush_done`` once the issue stage has taken it, so the issue
+stage must count it in its own flag from the next cycle on. An atomic that the
+exit stage picked with an entry in the cycle before ``err_lck_far_down`` rose
+still leaves with ``locked`` = 1 and is ended downstream like the others.
+
 Requester link down
 -------------------
 
