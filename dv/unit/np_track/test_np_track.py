@@ -1171,3 +1171,39 @@ async def test_containment_full_tables(dut):
     assert await bench.run_until(lambda: bench.flush_done, 100), "flush not done"
     assert {item["status"] for item in bench.atomics.values()} == {CPL_CA}
     bench.finish()
+
+
+@np_test
+async def test_far_down_flush_counts_input_buffer(dut):
+    """Far side down with the abort path held by 0 to 5 earlier reads, then one more read after
+    a gap of 0 to 6 cycles. The down state ends a cycle after the flush is reported, as the error
+    unit does. Every read must still end with Completer Abort and none may reach the far side."""
+    bench = Bench(dut, seed=83, n_tag=N_TAG)
+    await bench.reset()
+    bench.far_policy = lambda piece: []
+    address = 0x8000_0000
+    for blockers in range(6):
+        for gap in range(7):
+            bench.cpl_down = 1
+            bench.abort_ready_prob = 0.0
+            await bench.run(4)
+            for _ in range(blockers):
+                bench.add_read(address, 8, expect_status=CPL_CA, status_at=0, bridge_status=True,
+                               pieces=False)
+                address += 4096
+            await bench.run(gap)
+            bench.add_read(address, 8, expect_status=CPL_CA, status_at=0, bridge_status=True,
+                           pieces=False)
+            address += 4096
+            assert await bench.run_until(lambda: not bench.requests and bench.current is None, 100)
+            # The last take is at the next rising edge, and the flag falls after it
+            await bench.run(1)
+            if not await bench.run_until(lambda: bench.flush_done, 40):
+                bench.abort_ready_prob = 1.0
+                assert await bench.run_until(lambda: bench.flush_done, 200), "flush not reported"
+            bench.cpl_down = 0
+            bench.abort_ready_prob = 1.0
+            assert await bench.run_until(bench.all_done, 400), \
+                f"{blockers} blockers, gap {gap}: reads not ended"
+            assert not bench.errors, f"{blockers} blockers, gap {gap}: {bench.errors[:2]}"
+    bench.finish()
