@@ -47,6 +47,8 @@ module edy_cpl_rewrite_chk
     input logic       [1:0] engine_buf_valid,
     input logic             engine_push,
     input logic             engine_load,
+    input logic             engine_end,
+    input logic [$clog2(ENGINE_END_RUN+1)-1:0] engine_run,
     input logic             rw_atm_cpl_ready,
     input logic             err_rw_req_down,
     input logic             piece_rows_end,
@@ -99,6 +101,33 @@ module edy_cpl_rewrite_chk
 
   a_engine_run :
   assert property (@(posedge clk) disable iff (!armed) engine_passed_q <= ENGINE_END_RUN);
+
+  // Engine run at its cap
+  logic engine_run_full;
+  logic cmd_after_engine_run;
+
+  assign engine_run_full = cmd_buf_valid[0] && 32'(engine_run) == ENGINE_END_RUN;
+  assign cmd_after_engine_run = cmd_accept && 32'(engine_run) == ENGINE_END_RUN &&
+                                engine_buf_valid[0] && engine_end;
+
+  c_engine_run_full :
+  cover property (@(posedge clk) disable iff (!armed) engine_run_full);
+  c_cmd_after_engine_run :
+  cover property (@(posedge clk) disable iff (!armed) cmd_after_engine_run);
+
+  // Hit counts of the two covers above, for the unit testbench to read
+  int unsigned engine_run_full_hits_q;
+  int unsigned cmd_after_engine_run_hits_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_run_full_hits_q      <= 0;
+      cmd_after_engine_run_hits_q <= 0;
+    end else begin
+      if (engine_run_full) engine_run_full_hits_q <= engine_run_full_hits_q + 1;
+      if (cmd_after_engine_run) cmd_after_engine_run_hits_q <= cmd_after_engine_run_hits_q + 1;
+    end
+  end
 
   a_abort_ready_room :
   assert property (@(posedge clk) disable iff (!armed) abort_ready == !abort_buf_valid[1]);
@@ -282,6 +311,8 @@ bind edy_cpl_rewrite edy_cpl_rewrite_chk u_edy_cpl_rewrite_chk (
     .engine_buf_valid (u_engine_buf.valid_q),
     .engine_push      (engine_push),
     .engine_load      (engine_load),
+    .engine_end       (engine_end),
+    .engine_run       (engine_run_q),
     .rw_atm_cpl_ready (rw_atm_cpl_ready),
     .err_rw_req_down  (err_rw_req_down),
     .piece_rows_end   (piece_valid_q && piece_done && piece_q.action == ACT_FORWARD &&

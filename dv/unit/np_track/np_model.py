@@ -2,6 +2,9 @@
 
 from np_pack import CPL_CA, CPL_SC
 
+# Engine completions without data that may take the rewriter ahead of one waiting tracker command
+ENGINE_END_RUN = 4
+
 
 def memory_byte(address):
     """Contents of the far host's memory."""

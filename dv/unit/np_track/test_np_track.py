@@ -1139,6 +1139,96 @@ async def test_atomic_far_down(dut):
 
 
 @np_test
+async def test_engine_ends_pass_tracker_ends(dut):
+    """The far side drops with every lock entry's atomic waiting for its write and with reads
+    that have sent their first piece, while the egress takes few headers. The engine's Completer
+    Aborts go ahead of the tracker's ends, at most ENGINE_END_RUN of them per waiting end, and
+    every request ends once with its status."""
+    bench = AtomicBench(dut, seed=103, n_tag=N_TAG)
+    await bench.reset()
+    n_lock = len(dut.u_atm.busy)
+    checker = dut.u_rw.u_edy_cpl_rewrite_chk
+
+    # Reads answered for their first piece only
+    limit = model.piece_limit(bench.cfg_cpl["max_read_req"])
+    reads = []
+    answered = set()
+    for index in range(n_lock // model.ENGINE_END_RUN):
+        address = 0x9000_0000 + 0x1000 * index + 0x40 * (index % 4)
+        first = model.split_request(address, 200, 0xF, 0xF, limit)[0]
+        status_at = model.read_byte_count(first["len"], first["first_be"], first["last_be"])
+        answered.add(first["addr"])
+        reads.append(bench.add_read(address, 200, expect_status=CPL_CA, status_at=status_at,
+                                    bridge_status=True, pieces=False))
+
+    # Emulated atomics are answered late, so that every read is stamped ahead of the first
+    # write, and the far egress holds the writes, so the atomics wait in the completion queue
+    atomic_base = 0x9800_0000
+
+    def policy(piece):
+        if piece["addr"] >= atomic_base:
+            return [(delay + 150, tlp) for delay, tlp in bench.far_execute(piece)]
+        if piece["addr"] in answered:
+            plan = model.completer_split(piece, 64, "rcb", bench.rng)
+            return [(2 + i, completion_tlp(piece, cpl)) for i, cpl in enumerate(plan)]
+        return []
+
+    bench.far_policy = policy
+    bench.write_delay = (20 * US, 20 * US)
+    assert await bench.run_until(
+        lambda: all(bench.checks[i].received == bench.checks[i].status_at for i in reads), 2000), \
+        "first pieces not forwarded"
+    atomics = [bench.add_atomic(atomic_base + 0x40 * index + 8 * (index % 8), KIND_FETCHADD,
+                                (index + 1).to_bytes(8, "little"), False) for index in range(n_lock)]
+    assert await bench.run_until(lambda: bench.post_seq == n_lock, 3000), \
+        f"{bench.post_seq} of {n_lock} atomic writes numbered"
+    await bench.run(20)
+
+    # Far side down with the egress slow, so both ends queue at the piece stage
+    bench.cpl_ready_prob = 0.3
+    bench.cpl_down = 1
+    for piece in bench.piece_log:
+        piece["finished"] = True
+    engine_ends = 0
+    run = 0
+    runs = []
+    for _ in range(3000):
+        if bench.all_done():
+            break
+        await bench.step()
+        engine_load = int(dut.u_rw.engine_load.value)
+        engine_ends += engine_load and int(dut.u_rw.engine_end.value)
+        if int(dut.u_rw.cmd_accept.value):
+            runs.append(run)
+            run = 0
+        elif not int(dut.u_rw.cmd_valid.value):
+            run = 0
+        elif engine_load:
+            run += 1
+            assert run <= model.ENGINE_END_RUN, \
+                f"cycle {bench.cycle}: engine end {run} passed a waiting command"
+    assert bench.all_done(), "requests not answered after the far side dropped"
+    dut._log.info("%d engine ends, tracker commands taken after runs of %s", engine_ends, runs)
+
+    assert engine_ends == n_lock, f"{engine_ends} engine ends, expected {n_lock}"
+    for ident in atomics:
+        status = bench.atomic(ident)["status"]
+        assert status == CPL_CA, f"atomic {ident} status {status}"
+    for ident in reads:
+        assert bench.checks[ident].done, f"read {ident} did not end"
+    assert bench.aborts_taken == 0, f"{bench.aborts_taken} ends on the abort path"
+    assert len(runs) == len(reads), f"{len(runs)} tracker commands taken, expected {len(reads)}"
+    assert runs.count(model.ENGINE_END_RUN) >= 1, "no tracker command waited for a full run of engine ends"
+    full_hits = int(checker.engine_run_full_hits_q.value)
+    taken_hits = int(checker.cmd_after_engine_run_hits_q.value)
+    dut._log.info("cover hits: run at its cap %d, command taken after the run %d", full_hits, taken_hits)
+    assert full_hits and taken_hits, "engine run cap not covered"
+    assert await bench.run_until(lambda: bench.flush_done, 200), "flush not done"
+    assert bench.post_seq == n_lock, "atomic write taken after the drop"
+    bench.finish()
+
+
+@np_test
 async def test_containment_full_tables(dut):
     """The far side drops with every tag taken, every lock entry held by an atomic the far host
     never answers, and the side queue full of requests parked behind them: everything is answered
