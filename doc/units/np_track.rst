@@ -582,7 +582,7 @@ Results
    * - Measure
      - Result
    * - unit tests (``make -C dv/unit/np_track``)
-     - 30 of 30 pass with 256 tags, 13 of 13 with 32, 15 of 15 with 512
+     - 31 of 31 pass with 256 tags, 13 of 13 with 32, 15 of 15 with 512
    * - full table toward a side that goes down, last abort after the down event
      - 133 cycles with 256 tags, 261 cycles with 512 tags (target 400)
    * - the same with every lock entry held by an unanswered atomic and the side queue full
