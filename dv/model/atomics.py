@@ -184,6 +184,11 @@ class AtomicRequest:
         return self.peer_down_ok or self.orphan or self.optional or self.terminal is not None
 
     @property
+    def dropped_unsent(self) -> bool:
+        """The far link's drop ended it before it left, so it must never be sent."""
+        return not self.issued and self.terminal_cause == "link down"
+
+    @property
     def settled(self) -> bool:
         """Later requests of the line may leave: the lock is free and any write has left."""
         return self.finished and (self.write is None or self.write_sent or self.write_dropped)
@@ -338,6 +343,7 @@ class AtomicModel:
     def tx_atomic(self, side: int, tlp: Tlp):
         """An AtomicOp sent on `side`, which must be the native form of an atomic of the other host."""
         requester = 1 - side
+        dropped = None
         for request in self.requests[requester]:
             if (request.issued or request.terminal_cause == "peer down"
                     or Mode.NATIVE not in request.modes | {self.mode_now(request)}):
@@ -346,10 +352,16 @@ class AtomicModel:
             problem = _differs(expected, tlp, ("fmt", "typ", "tc", "attr", "td", "ep", "length", "req_id", "first_be",
                                                "last_be", "addr"))
             if problem is None and bytes(tlp.data) == bytes(expected.data):
-                break
+                if not request.dropped_unsent:
+                    break
+                dropped = dropped or request
         else:
-            self.fail(f"TX {self._name(side)}: AtomicOp with none expected: {tlp}")
-            return
+            if dropped is None:
+                self.fail(f"TX {self._name(side)}: AtomicOp with none expected: {tlp}")
+                return
+            # followed as sent from here, so the far memory stays known
+            request = dropped
+            self._fail_dropped(request, side, "AtomicOp")
         self._check_issue(request, side, tlp, "native AtomicOp")
         self._issue(request, Mode.NATIVE, tlp.tag)
         memory = self.memory[side]
@@ -392,6 +404,10 @@ class AtomicModel:
         if host is not None and (chosen is None or self.read_serial.get(id(host.req), 0) < chosen.serial):
             self._check_host_read(side, host, tlp)
             return False
+        if chosen is None and host is None:
+            chosen = next(iter(self._read_owners(side, tlp, dropped=True)), None)
+            if chosen is not None:
+                self._fail_dropped(chosen, side, "read")
         if chosen is None:
             return False
         self._check_issue(chosen, side, tlp, "read")
@@ -401,11 +417,12 @@ class AtomicModel:
         model.seen[("tx", "emulated read")] += 1
         return True
 
-    def _read_owners(self, side: int, tlp: Tlp) -> list[AtomicRequest]:
-        """Emulated atomics of the other host that may own this read, up to the first that must run."""
+    def _read_owners(self, side: int, tlp: Tlp, dropped: bool = False) -> list[AtomicRequest]:
+        """Emulated atomics of the other host that may own this read, up to the first that must run.
+        With `dropped`, those that the far link's drop ended before their read left instead."""
         owners = []
         for request in self.requests[1 - side]:
-            if (request.issued or request.terminal_cause == "peer down"
+            if (request.issued or request.terminal_cause == "peer down" or request.dropped_unsent != dropped
                     or Mode.EMULATED not in request.modes | {self.mode_now(request)}):
                 continue
             if _differs(self.read_tlp(request, side), tlp, ("fmt", "typ", "tc", "attr", "ep", "td", "length",
@@ -414,6 +431,10 @@ class AtomicModel:
                 if not request.skippable:
                     break
         return owners
+
+    def _fail_dropped(self, request: AtomicRequest, side: int, what: str):
+        self.fail(f"TX {self._name(side)}: {what} of {request} of host {self._name(request.side)}, which was ended "
+                  f"by the drop of link {self._name(side)} before it was sent")
 
     def _check_host_read(self, side: int, piece, tlp: Tlp):
         requester = 1 - side

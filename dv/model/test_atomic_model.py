@@ -344,6 +344,44 @@ def test_far_link_down_aborts_parked_and_outstanding():
     assert len(model.errors) == 1
 
 
+
+@pytest.mark.parametrize("window", [WINDOW, FABRIC_WINDOW])
+def test_parked_atomic_sent_after_far_link_return_is_caught(window):
+    """A parked atomic that the far link's drop ended with Completer Abort never reaches the far
+    host, not even once the link is back."""
+    model = make_model(native=True)
+    first = fetchadd(0x40, 1, 1)
+    parked = fetchadd(0x48, 2, 2, size=4, window=window)
+    model.rx(0, first, BAR_WINDOWS, cycle=1)
+    model.rx(0, parked, BAR_WINDOWS, cycle=2)
+    model.tx(1, far_native(first, 3), cycle=10)
+    model.link_down(1, cycle=20)
+    model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=30)
+    model.tx(0, atomic_cpl(parked, None, status=CPL_CA), cycle=31)
+    model.link_up(1, cycle=36)
+    if window == WINDOW:
+        model.tx(1, far_native(parked, 4), cycle=500)
+    else:
+        model.tx(1, far_read(0x48, 4, size=4), cycle=500)
+    assert any("ended by the drop of link B" in text for text in model.errors), model.errors
+
+
+def test_parked_atomic_answered_after_far_link_return_is_caught():
+    model = make_model(native=True)
+    first = fetchadd(0x40, 1, 1)
+    parked = fetchadd(0x48, 2, 2, size=4)
+    model.rx(0, first, BAR_WINDOWS, cycle=1)
+    model.rx(0, parked, BAR_WINDOWS, cycle=2)
+    model.tx(1, far_native(first, 3), cycle=10)
+    model.link_down(1, cycle=20)
+    model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=30)
+    model.link_up(1, cycle=36)
+    issued = far_native(parked, 4)
+    model.tx(1, issued, cycle=500)
+    model.rx(1, completion(issued, HOST_B, data=old_at(0x48, 4), byte_count=4), cycle=510)
+    model.tx(0, atomic_cpl(parked, old_at(0x48, 4)), cycle=520)
+    assert any("expected status" in text for text in model.errors), model.errors
+
 def test_requester_link_down_orphans():
     model = make_model()
     request = fetchadd(0x40, 1, 1)
