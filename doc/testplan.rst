@@ -354,6 +354,15 @@ Top-level tests
    * - Emulated atomics toward host B across a drop of link B for 3 to 6 cycles, the read data let go just before it or the write held at egress B, then more atomics of the line; an atomic refused in the down state beside a later one of the same line and size that runs
      - ``test_atomics_link_bounce``
      -
+   * - Same-line atomics waiting behind a first atomic that is held at the far host, has its write held at the far egress or waits there itself, when the far link drops 3 cycles before to 12 cycles after the last of them arrived, for 2, 6 or 16 cycles, both directions. Each ends with one Completer Abort within 400 cycles, none reaches the far host after the return, and later atomics and a read of the line return the model's values
+     - ``test_atomics_parked_drop_link_a``, ``test_atomics_parked_drop_link_b``
+     - ``plan.atomic.outcome`` (link down)
+   * - The same with reads of the line among the waiting atomics
+     - ``test_atomics_parked_drop_reads``
+     -
+   * - The same drop on a busier bridge: several locked lines, reads of other lines queued just ahead of the last request, posted backlogs ahead of the engine's writes, the dropped host's own atomics parked toward the live side, and a line changing hands just before the drop
+     - ``test_atomics_parked_drop_busy``
+     -
    * - Reset in mid-traffic with atomics, AtomicOp in the first cycle after reset
      - ``test_atomic_reset_mid_traffic``
      -
