@@ -13,6 +13,8 @@ LINE_BYTES = 64
 CYCLES_PER_US = 533
 CONTAINMENT_CYCLES = 400
 QUARANTINE_CYCLES = 1 << 27
+# A TLP toward a side may still start up to three cycles after the cycle in which its link fell
+SOP_SLACK_CYCLES = 3
 
 
 class Mode(enum.Enum):
@@ -165,6 +167,7 @@ class AtomicRequest:
     link_abort: bool = False
     done: bool = False
     late_reported: bool = False
+    flushed_cycle: int | None = None
 
     @property
     def key(self):
@@ -243,6 +246,11 @@ class AtomicModel:
         if request.fabric_only or not self.model.cfg[far].atomic_en:
             return Mode.EMULATED
         return Mode.NATIVE
+
+    def flushed(self, request: AtomicRequest) -> bool:
+        """The far link drop ended it before it was sent, so no TLP that starts later is its own."""
+        return (request.flushed_cycle is not None
+                and self.model.tx_start - request.flushed_cycle > SOP_SLACK_CYCLES)
 
     def held_tags(self, side: int) -> dict:
         """Bridge tags of side `side` held by atomics of the other host."""
@@ -339,7 +347,7 @@ class AtomicModel:
         """An AtomicOp sent on `side`, which must be the native form of an atomic of the other host."""
         requester = 1 - side
         for request in self.requests[requester]:
-            if (request.issued or request.terminal_cause == "peer down"
+            if (request.issued or request.terminal_cause == "peer down" or self.flushed(request)
                     or Mode.NATIVE not in request.modes | {self.mode_now(request)}):
                 continue
             expected = self.native_tlp(request, side)
@@ -405,7 +413,7 @@ class AtomicModel:
         """Emulated atomics of the other host that may own this read, up to the first that must run."""
         owners = []
         for request in self.requests[1 - side]:
-            if (request.issued or request.terminal_cause == "peer down"
+            if (request.issued or request.terminal_cause == "peer down" or self.flushed(request)
                     or Mode.EMULATED not in request.modes | {self.mode_now(request)}):
                 continue
             if _differs(self.read_tlp(request, side), tlp, ("fmt", "typ", "tc", "attr", "ep", "td", "length",
@@ -754,6 +762,8 @@ class AtomicModel:
             if request.tag_held:
                 request.tag_held = False
                 request.finished = True
+            if not request.issued and request.flushed_cycle is None:
+                request.flushed_cycle = self.now
             if request.done:
                 continue
             # its completion has not been sent, so it ends with the value or with Completer Abort, and a

@@ -185,6 +185,7 @@ class NtbModel:
         self.on_first_error = None
         self.on_logged_error = None
         self.now = 0
+        self.tx_start = 0
         # cycles in which each side's controller accepted TX beats, once a testbench reports them
         self.accepted = [0, 0]
         self.accepted_known = False
@@ -888,9 +889,11 @@ class NtbModel:
         return None
 
     # Sent TLPs
-    def tx(self, side, tlp, nullified: bool = False, link_down: bool = False, cycle: int | None = None):
-        """A TLP the bridge sent to controller `side`."""
+    def tx(self, side, tlp, nullified: bool = False, link_down: bool = False, cycle: int | None = None,
+           start: int | None = None):
+        """A TLP the bridge sent to controller `side`, which ended in `cycle` and began in `start`."""
         self._at(cycle)
+        self.tx_start = self.now if start is None else start
         side = side_index(side)
         if link_down or not self.cfg[side].link_up:
             return

@@ -898,3 +898,53 @@ def test_refusal_shifts_every_later_read():
     model.tx(0, atomic_cpl(second, old_at(0x40)), cycle=131)
     model.tx(0, atomic_cpl(third, old_at(0x40)), cycle=132)
     assert model.finish(150) == []
+
+
+# Atomics that a far link drop ended before they were sent
+def cas(offset, compare, swap_value, tag):
+    return atomic(Kind.CAS, FABRIC_WINDOW + offset, value(compare) + value(swap_value), HOST_A, tag)
+
+
+def test_read_after_far_return_belongs_to_the_later_atomic():
+    """X arrives just before link B drops for one cycle and is flushed. Y of the same line, size and
+    failing compare arrives 30 cycles later and runs, so the read sent long after the drop is Y's,
+    and X's abort may leave after it."""
+    model = make_model()
+    first, later = cas(0x40, 0x1111, 0x3333, 1), cas(0x40, 0x2222, 0x4444, 2)
+    model.rx(0, first, BAR_WINDOWS, cycle=9)
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=11)
+    model.rx(0, later, BAR_WINDOWS, cycle=40)
+    read = far_read(0x40, 7)
+    model.tx(1, read, cycle=76)
+    model.rx(1, completion(read, HOST_B, data=old_at(0x40)), cycle=77)
+    model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=88)
+    model.tx(0, atomic_cpl(later, old_at(0x40)), cycle=119)
+    assert model.finish(130) == []
+
+
+def test_read_started_in_the_drop_slack_is_the_flushed_atomic():
+    """After a one-cycle drop the bridge may still start X's read in the three cycles before it sees
+    the drop, with the link already back. The read is X's, its data comes back unexpected and X
+    ends with Completer Abort."""
+    model = make_model()
+    first = swap(0x40, 0x1111, 1)
+    model.rx(0, first, BAR_WINDOWS, cycle=9)
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=11)
+    read = far_read(0x40, 7)
+    model.tx(1, read, cycle=13)
+    model.rx(1, completion(read, HOST_B, data=old_at(0x40)), cycle=20)
+    model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=30)
+    assert model.finish(40) == []
+
+
+@pytest.mark.parametrize("native", [False, True])
+def test_flushed_atomic_sent_after_far_return_is_caught(native):
+    model = make_model(native=native)
+    request = fetchadd(0x40, 1, 1)
+    model.rx(0, request, BAR_WINDOWS, cycle=9)
+    model.link_down(1, cycle=10)
+    model.link_up(1, cycle=11)
+    model.tx(1, far_native(request, 3) if native else far_read(0x40, 3), cycle=60)
+    assert any("none expected" in text for text in model.errors)

@@ -148,7 +148,8 @@ class ModelScoreboard(uvm_component):
         if item.decode_error and not item.nullified and not item.link_down:
             self.model.fail(f"TX {item.side}: undecodable TLP ({item.decode_error})")
             return
-        self.model.tx(item.side, item.words, nullified=item.nullified, link_down=item.link_down, cycle=cycle)
+        self.model.tx(item.side, item.words, nullified=item.nullified, link_down=item.link_down, cycle=cycle,
+                      start=item.start_cycle)
 
     def on_cfg(self, item):
         self.sync_cfg()
