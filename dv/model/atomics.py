@@ -13,6 +13,8 @@ LINE_BYTES = 64
 CYCLES_PER_US = 533
 CONTAINMENT_CYCLES = 400
 QUARANTINE_CYCLES = 1 << 27
+# A TLP toward a side may still start up to three cycles after the cycle in which its link fell
+SOP_SLACK_CYCLES = 3
 
 
 class Mode(enum.Enum):
@@ -165,6 +167,7 @@ class AtomicRequest:
     link_abort: bool = False
     done: bool = False
     late_reported: bool = False
+    flushed_cycle: int | None = None
 
     @property
     def key(self):
@@ -248,6 +251,11 @@ class AtomicModel:
         if request.fabric_only or not self.model.cfg[far].atomic_en:
             return Mode.EMULATED
         return Mode.NATIVE
+
+    def flushed(self, request: AtomicRequest) -> bool:
+        """The far link drop ended it before it was sent, so no TLP that starts later is its own."""
+        return (request.flushed_cycle is not None
+                and self.model.tx_start - request.flushed_cycle > SOP_SLACK_CYCLES)
 
     def held_tags(self, side: int) -> dict:
         """Bridge tags of side `side` held by atomics of the other host."""
@@ -352,7 +360,8 @@ class AtomicModel:
             problem = _differs(expected, tlp, ("fmt", "typ", "tc", "attr", "td", "ep", "length", "req_id", "first_be",
                                                "last_be", "addr"))
             if problem is None and bytes(tlp.data) == bytes(expected.data):
-                if not request.dropped_unsent:
+                # One that the drop ended may still start within the TX slack after it
+                if not request.dropped_unsent or not self.flushed(request):
                     break
                 dropped = dropped or request
         else:
@@ -422,7 +431,8 @@ class AtomicModel:
         With `dropped`, those that the far link's drop ended before their read left instead."""
         owners = []
         for request in self.requests[1 - side]:
-            if (request.issued or request.terminal_cause == "peer down" or request.dropped_unsent != dropped
+            if (request.issued or request.terminal_cause == "peer down"
+                    or (not request.dropped_unsent if dropped else self.flushed(request))
                     or Mode.EMULATED not in request.modes | {self.mode_now(request)}):
                 continue
             if _differs(self.read_tlp(request, side), tlp, ("fmt", "typ", "tc", "attr", "ep", "td", "length",
@@ -775,6 +785,8 @@ class AtomicModel:
             if request.tag_held:
                 request.tag_held = False
                 request.finished = True
+            if not request.issued and request.flushed_cycle is None:
+                request.flushed_cycle = self.now
             if request.done:
                 continue
             # its completion has not been sent, so it ends with the value or with Completer Abort, and a
