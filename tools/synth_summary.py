@@ -20,6 +20,9 @@ ESTIMATE_PATH = re.compile(
 UNIT = re.compile(r"^Unit (\S+): [0-9]+ registers and macros$")
 UNIT_PATHS = re.compile(r"^Paths from unit (\S+)$")
 ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$")
+# gatesyn prints a progress note (BASE-010) every few minutes from a thread of
+# its own, so one can land between a request and its report
+PROGRESS = re.compile(r"^Note: \[BASE-010\] ")
 
 
 class LogError(Exception):
@@ -93,7 +96,9 @@ def read_log(lines, unit_paths):
             continue
         match = UNIT_PATHS.match(line)
         if match:
-            while index < len(lines) and not lines[index].strip():
+            while index < len(lines) and (
+                not lines[index].strip() or PROGRESS.match(lines[index])
+            ):
                 index += 1
             if index == len(lines):
                 raise LogError(f"no report after: {line}")
