@@ -173,19 +173,23 @@ refused.
 
 ### Synthesis
 
-`make synth` of the whole default build was not run again on the current
-RTL. Its last run, before the budgets between units and the registered
-crossings, gave 1,185,537 cells, of which 283,763 are registers, and 144 RAM
-macros, a worst setup slack of -525 ps with ideal clocks before any repair,
-and a layout estimate that met the clock by 65 ps. Its worst paths crossed
-units: from the egress into the local completer (-375 ps), the request path
-(-298 ps) and the ordering queue (-261 ps), from translation into the
-ordering queue (-159 ps) and from the register file into translation
-(-112 ps). Those crossings are now registered or budgeted, and each unit is
-timed against the budgets of its ports ("Synthesis and layout", section
-"Port budgets"). The egress now holds about 6,100 more registers for its
-fetch buffers, and each request path one more 64 by 256 RAM macro for the
-atomic engine's completion queue.
+`make synth` of the whole default build on the release RTL gives 1,221,316
+cells, of which 290,139 are registers, and 148 RAM macros. With ideal clocks
+before any repair the worst setup slack is -627.7 ps, inside side A's tracker
+(its splitter's piece sizes), and seven units have a path into another unit
+that misses, by up to 425.8 ps (side B's local completer into its egress,
+`lcq_tx_row_valid`). These figures count every wire by its fan-out before
+buffering, and the same crossing differs by more than 400 ps between the two
+sides. The layout estimate of synthesis, which adds placed wires, the clock
+tree and the buffers that layout will insert, meets the clock by 55 ps, and
+every path between units has at least 68.3 ps of slack by it. The run took 11
+minutes and 9.4 GiB. The worst paths between units with their budget rows,
+and the gate-level runs, are in "Synthesis and layout".
+
+The synthesized netlist of the small build (934,407 cells) passes
+`make netlist-test` (the smoke test and FetchAdds to one address from both
+hosts) and `make netlist-reset-x` (every control output known after reset and
+through a first transfer, 269 cycles checked).
 
 ### Layout
 
@@ -262,6 +266,19 @@ Both modules hold TX ready low until the fourth cycle after a drop of three
 cycles or less, to keep clear of a gap of the controller model (see Known
 issues).
 
+`test_atomics_parked_drop` sends atomics of one line from one host so that
+one to six wait behind the first (held at the far host, or its write held at
+the far egress), sometimes with reads of the same line among them, and drops
+the far link from 3 cycles before to 12 cycles after the last arrival, for 2
+to 16 cycles, in both directions. Every waiting request must end once with
+Completer Abort within 400 cycles of the drop, nothing of those lines may
+reach the far host after its return, and atomics and reads of the lines
+afterwards must return the model's values. Its busiest case puts five
+waiting atomics on each of three or four lines beside posted backlogs and
+the dropped host's own parked atomics. The module passes on the RTL before
+the flush fix above as well, because it never fills the abort path in the
+cycle in which the last request reaches the tracker.
+
 #### Random cases
 
 `test_random_long` gained seven shorter cases beside its long mix:
@@ -307,8 +324,10 @@ found a fault only where that was recorded.
   28 reads of 512 bytes that landed just before a two-piece read expired held
   its Completer Abort until 127 cycles after the expiring tick. Ended pieces now
   have a picker of their own ahead of the landed ones, and a landed read piece
-  keeps ageing until the rewriter takes it, so it ends with Completer Abort at
-  its expiry like any other. The formal description credits the work on the
+  keeps ageing until the service picks it, so it ends with Completer Abort at
+  its expiry like any other. A piece that the service has picked stops
+  ageing, so a read whose command waits for a stalled rewriter goes out with
+  its data, as its tag state says. The formal description credits the work on the
   two-piece time bound below with finding it ("Formal proofs", section "At
   real scale"). The unit test asserts an answer within 64 cycles of the
   expiring tick.
@@ -316,12 +335,39 @@ found a fault only where that was recorded.
   those aborts alternated with the tracker's pieces in the rewriter, so a full
   engine could wait behind as many forwarded pieces as it held atomics. An
   engine completion without data now goes ahead of the tracker's commands and
-  holds the piece stage for a single header. Sending these aborts on the
-  abort path instead was tried and undone, because the last of them then left
-  the large end of `test_atomic_containment_pending_writes_backlog`
-  (`make test`) 405 cycles after the drop.
+  holds the piece stage for a single header, but at most four of them pass a
+  waiting tracker command, so a timeout's end cannot wait behind the whole
+  engine. The read path unit test `test_engine_ends_pass_tracker_ends` drops
+  the far side with 32 atomics in the engine and 8 reads to end, and checks
+  that each tracker command is taken after at most four engine ends and that
+  a run of four is reached. Sending these aborts on the abort path instead
+  was tried and undone, because the last of them then left the large end of
+  `test_atomic_containment_pending_writes_backlog` (`make test`) 405 cycles
+  after the drop.
+- The tracker reported its flush toward a down far side while a request that
+  the lock stage had just handed over still sat in the splitter's two-entry
+  input buffer. When the abort path was busy in that cycle, the far side left
+  its down state first and the request went to the returned host, which
+  answered it. `test_random_long_atomic_bounces` showed it at seed 1: host
+  B's FetchAdd, which arrived 8 cycles before link A dropped, was sent to
+  host A 28 cycles after the link was back and answered with data instead of
+  Completer Abort. The splitter's busy flag now counts its input buffer, the
+  tracker's checker asserts that no owed request is open once the flush is
+  reported, and the read path unit test
+  `test_far_down_flush_counts_input_buffer` holds the abort path with up to
+  five earlier reads and sends one more read 0 to 6 cycles later. Before the
+  fix it failed with three earlier reads and a gap of four cycles.
+- The egress's `tx_rw_idle` did not look at its abort queue, which only the
+  rewriter feeds, so aborts taken in the first cycle of a drop could still be
+  queued when the rewriter's flush was reported. The 16 cycles of the down
+  state hid it. The flag now waits for that queue too, and the egress unit
+  test `test_rw_idle_aborts_first_down_cycle` failed on the old flag.
 
-The local completer's bound checker also had a fault of its own. Its check
+The tracker's bound checker let any end of an expired request pause the
+drain count of every other expired request, which is wider than the rule
+that requests expiring at one tick end one per cycle. It now pauses only the
+requests that expired at the same or a later tick than the one ending. The
+local completer's bound checker also had a fault of its own. Its check
 that requests are refused when reset ends fired on a rise of `rst_n` from a
 random start state before the first reset, and it now counts only a rise that
 ends a reset.
@@ -339,7 +385,12 @@ whose data has partly reached the bridge. It lets requests that expire at one
 tick end one per cycle, lets a status completion of the far host that has not
 yet left end as the link-down abort instead, and lets the old value of an
 atomic that is already in the bridge at a far drop leave as data after the
-bound, of which only the abort is bounded.
+bound, of which only the abort is bounded. An emulated atomic that a far
+drop ended before its read left owns no TLP that starts more than three
+cycles after the drop, so a later atomic of the same line may own that read
+(`test_random_long_atomic_bounces` at seed 9 showed the old rule failing a
+correct bridge), and a read or AtomicOp that can only belong to such an
+atomic fails by name, as one that was ended by the drop.
 
 #### Formal proofs
 
