@@ -235,16 +235,14 @@ EQUIV_RESET_UNITS ?= edy_lock edy_atomic edy_cpl_rewrite edy_np_track
 # the egress need their die for their ports, and macros need room for their
 # halos. The tracker needs room for its routes, and so does the rewriter,
 # whose route between its 26 macros ended with shorts at 40%. The ordering
-# queue's die at 40% was 494 um wide, and its clock tree of 9 to 11 levels put
-# 60 ps of skew on the flop outputs against the register that the port delays
-# refer to, so it is packed tighter.
+# queue stays at 40%, because at 50% its flop outputs missed setup by more.
 PNR_UTILIZATION_DEFAULT := 55
 PNR_UTILIZATION_edy_regfile := 3
 PNR_UTILIZATION_edy_local_post_split := 1.5
 PNR_UTILIZATION_edy_rx_parse := 35
 PNR_UTILIZATION_edy_tx_arb := 25
 PNR_UTILIZATION_edy_sync_mem := 35
-PNR_UTILIZATION_edy_ord_queue := 50
+PNR_UTILIZATION_edy_ord_queue := 40
 PNR_UTILIZATION_edy_lock := 50
 PNR_UTILIZATION_edy_atomic := 50
 PNR_UTILIZATION_edy_cpl_rewrite := 30

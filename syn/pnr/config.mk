@@ -31,16 +31,13 @@ export PLACE_DENSITY = 0.65
 HOLD_MARGIN_edy_ord_queue = 20
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(PNR_TOP)),10)
 
-# Rewriter margins
+# Rewriter slews
 # Its routed nets between the 26 macros came out slower than global routing
 # had estimated (284 slew violations after the route), so its slews are
-# repaired 20% under the limit. Its flop outputs missed setup at WC by 1.5 ps
-# behind two hold buffers, so setup repair keeps 10 ps in hand and hold repair
-# may not spend it.
+# repaired 20% under the limit. A setup margin of 10 ps was tried with it and
+# left the flop outputs 20.7 ps short instead of 1.5, so there is none.
 SLEW_MARGIN_edy_cpl_rewrite = 20
-SETUP_MARGIN_edy_cpl_rewrite = 10
 export SLEW_MARGIN = $(or $(SLEW_MARGIN_$(PNR_TOP)),0)
-export SETUP_SLACK_MARGIN = $(or $(SETUP_MARGIN_$(PNR_TOP)),0)
 
 # Hooks of the flow
 PNR_CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))

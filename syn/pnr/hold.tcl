@@ -1,5 +1,4 @@
 # Hold repair after the clock tree
 # A unit laid out alone registers thousands of port bits at once, and the hold
 # buffers they need pass the flow's default limit of 20 percent of the cells.
-repair_timing -hold -max_buffer_percent 60 -hold_margin $::env(HOLD_SLACK_MARGIN) \
-  -setup_margin $::env(SETUP_SLACK_MARGIN) -verbose
+repair_timing -hold -max_buffer_percent 60 -hold_margin $::env(HOLD_SLACK_MARGIN) -verbose
