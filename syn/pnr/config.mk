@@ -39,16 +39,6 @@ export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(PNR_TOP)),10)
 SLEW_MARGIN_edy_cpl_rewrite = 20
 export SLEW_MARGIN = $(or $(SLEW_MARGIN_$(PNR_TOP)),0)
 
-# Rewriter repair after global routing
-# Timed on global routes, the rewriter's hold slack fell from +11.6 ps after
-# the clock tree to -50.4 ps on 2,097 ends, and the repair added 9,812 hold
-# buffers. The extracted route then showed up to 180 ps of hold slack on those
-# paths and 383 ends short of setup (-48.4 ps), many behind five or six hold
-# buffers from a port. Its timing is therefore repaired after the clock tree
-# only, and the sign-off checks still time the extracted route.
-SKIP_GRT_REPAIR_edy_cpl_rewrite = 1
-export SKIP_INCREMENTAL_REPAIR = $(or $(SKIP_GRT_REPAIR_$(PNR_TOP)),0)
-
 # Hooks of the flow
 PNR_CONFIG_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)/hold.tcl
