@@ -234,7 +234,8 @@ EQUIV_RESET_UNITS ?= edy_lock edy_atomic edy_cpl_rewrite edy_np_track
 # Core utilization in percent. The register file, the split, the parser and
 # the egress need their die for their ports, and macros need room for their
 # halos. The tracker needs room for its routes, and so does the rewriter,
-# whose route between its 26 macros ended with shorts at 40%.
+# whose route between its 26 macros ended with shorts at 40%. The ordering
+# queue stays at 40%, because at 50% its flop outputs missed setup by more.
 PNR_UTILIZATION_DEFAULT := 55
 PNR_UTILIZATION_edy_regfile := 3
 PNR_UTILIZATION_edy_local_post_split := 1.5
