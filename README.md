@@ -197,31 +197,42 @@ through a first transfer, 269 cycles checked).
 `syn/constraints.sdc`, and proves each routed netlist equal to its RTL. The
 request path is laid out as its four sub-units at the default build (256
 tags, 32 lock entries), and their proofs start from reset. The figures below
-are from `make pnr-unit PNR_TOP=<unit>` on the current RTL (details, the
-constraints of each run and the run times in "Synthesis and layout", section
-"Layouts of the integrated RTL"). No unit has a router DRC or antenna
-violation, an open net, or a slew or capacitance violation.
+are of the release RTL, from `make pnr` (two cores a unit, three units at a
+time) and, for the tracker, the rewriter and the egress, whose RTL changed
+last, and for the lock stage, from `make pnr-unit PNR_TOP=<unit>`. Each unit
+that missed was laid out a second time with other settings, and the table
+gives its better run ("Synthesis and layout", section "Layouts of the
+integrated RTL", has every run with its constraints and run time). No unit has
+a router DRC or antenna violation, an open net or a capacitance violation,
+and only the rewriter has slew violations.
 
 | Unit | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed netlist equal to RTL |
 |---|---|---|---|
 | ingress parser | +65.6 / +150.1 | +21.3 / +11.0 | proved |
 | translation | +47.7 / +141.8 | +25.3 / +10.5 | proved |
-| ordering queue | -41.4 / -3.0 | -3.8 / +0.6 | proved |
-| egress | -6.4 / +116.8 | +19.3 / +10.4 | proved |
+| ordering queue | -29.3 / +85.6 | +15.8 / +18.1 | proved |
+| egress | +21.7 / +130.0 | +17.1 / +9.1 | proved |
 | local completer | +89.0 / +165.9 | +18.8 / +11.4 | proved |
+| local posted split | +21.5 / +76.7 | +21.0 / +15.3 | proved |
 | synchronization memory | +22.2 / +122.3 | +20.3 / +9.8 | proved |
 | doorbell unit | +84.0 / +161.8 | +26.7 / +11.9 | proved |
-| error unit | +83.8 / +161.9 | +23.8 / +12.1 | proved |
+| error unit | +81.2 / +160.3 | +24.3 / +10.7 | proved |
 | register file | +23.1 / +122.9 | +26.2 / +14.6 | proved |
 | lock stage, 32 entries | +56.7 / +146.7 | +14.5 / +10.0 | proved from reset |
-| tracker, 256 tags | -2.7 / +48.4 | +27.5 / +12.2 | proved from reset |
-| atomic engine, 32 entries (third run) | +44.1 / +89.7 | +24.9 / +11.9 | proved from reset |
-| completion rewriter, 256 tags | +1.2 / +109.1 | +26.2 / +3.6 | not decided (stopped after 12 minutes) |
-| local posted split | not laid out | not laid out | not run |
+| tracker, 256 tags | +6.3 / +96.9 | +31.4 / +14.2 | proved from reset |
+| atomic engine, 32 entries | +44.2 / +90.0 | +26.3 / +13.8 | proved from reset |
+| completion rewriter, 256 tags | -48.4 / +86.3 | +24.1 / +13.5 | proved from reset |
 
-The rewriter was laid out before its last fix (the discard of buffered
-completions after a requester's drop), so its layout is of RTL one change
-older than this release.
+Two units miss setup at WC after two runs each. The ordering queue misses by
+29.3 ps on 40 flop outputs (`oq_tx_post_hdr`, `oq_trk_np`, `oq_lcq_np`),
+whose budget is counted from a register near the earliest leaf of its clock
+tree, while the launching flops sit up to 65 ps later in it. A second run at
+50% utilization missed by 38.6 ps. The rewriter misses by 48.4 ps on 383
+registers behind `trk_rw_abort` and `trk_rw_cmd`, each behind five or six
+hold buffers that the repair after global routing added and that the routed
+netlist does not need, and it has 6 slew violations. A second run without
+that repair missed setup by 32.2 ps and hold by 3.8 ps, with 115 slew
+violations. Both units are in Known issues.
 
 ### Verification
 
