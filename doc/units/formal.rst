@@ -778,7 +778,8 @@ What is not proved
   up to two pieces and no native atomic. Neither run is inductive, so a longer run could still
   find a longer stay.
 * At real scale no bound after expiry is proved. The simulations check the tracker's share of
-  41 cycles, less the cycles that end other expired requests, only for the traffic they make.
+  37 cycles, less the cycles that end requests that expired at the same or an earlier tick, only
+  for the traffic they make.
 * The time-bound runs take only contiguous byte enables, as the parser passes them. The safety
   runs take any.
 * The lock stage is proved to 13 cycles with up to 11 requests and to 14 cycles with 3, at 8

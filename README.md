@@ -442,15 +442,16 @@ the interface specification requires, and both time-bound runs take only the
 enables that the parser passes.
 
 At real scale no bound after expiry is proved. The tracker's bound checker
-asserts in every simulation that an expired request ends within 41 cycles of
+asserts in every simulation that an expired request ends within 37 cycles of
 the cycle after its expiring tick. That is the tracker's share of the
 specification's 64 cycles, once the cycles before a read starts to age, the
-way to the TX port and the rows of an earlier piece have taken theirs, and a
-cycle that ends another expired request is not counted. The top-level
-`a_completion_in_time` checks the whole 9T/8 + 64 cycles. The tracker proofs
-of the formal description ran on the tracker before its end picker was added
-and landed pieces kept ageing, and they have not been run on the current
-tracker.
+way to the TX port, the rows of an earlier piece and up to four engine
+completions in the rewriter have taken theirs. A cycle that ends another
+request that expired at the same or an earlier tick is not counted. The
+top-level `a_completion_in_time` checks the whole 9T/8 + 64 cycles. The
+worst cases and run times of the formal description were measured on the
+tracker before its end picker, and all ten tracker proofs pass on the
+release tracker (`make formal`).
 
 The protocol model passed all 24 of its runs (`make model`, 18 minutes on one
 thread under load) after the synchronization memory's full writes began to
@@ -478,43 +479,31 @@ test.
 
 Each line gives the issue and its reason.
 
-- Timing sign-off is not complete. On the current RTL with the budgets
-  between units (`make pnr-unit`), the ordering queue misses setup at WC by
-  41.4 ps (from the far side's down flag through one gate to its posted
-  valid) and hold at WC by 3.8 ps, the egress misses setup at WC by 6.4 ps
-  (row valids into its fetch buffers) and the tracker by 2.7 ps (the far
-  side's down flag to its request valid). Each path's budget was widened
-  after that run and not laid out again. The rewriter's routed netlist was
-  not proved equal to its RTL (the proof was stopped undecided), and the
-  local posted split could not be laid out, because hold repair ran out of
-  buffers on its 3,000 pass-through bits, whose input and output get the same
-  earliest time. Each is one attempt on these budgets.
-- Unit synthesis still shows crossings that miss their budget: the ordering
-  queue's row data toward the egress by 169 to 229 ps (the read select of
-  the banked row queue), translation's slot toward the ordering queue by 0
-  to 199 ps between runs, and the rewriter's fan-out of the egress's header
-  ready and row pop by up to 214 ps. The egress's own worst path (its credit
-  take) misses by 39 to 392 ps across runs, and the tracker's timeout-log
-  count by 273 ps. The layout repairs most of these, but not all (above).
-- `make synth` of the whole design was not run on the current RTL, so the
-  whole design's worst slack and its worst path between units are known only
-  from the run before these changes (Synthesis above).
+- Timing sign-off is not complete, so this is not release 1.0. Two units
+  miss setup at WC after two layout runs each (`make pnr`, `make pnr-unit`,
+  Layout above): the ordering queue by 29.3 ps on 40 flop outputs, and the
+  completion rewriter by 48.4 ps on 383 registers behind its inputs from the
+  tracker, with 6 slew violations (its second run missed setup by 32.2 ps and
+  hold by 3.8 ps). In both, the cost comes from the clock tree and the hold
+  repair, not from logic depth. The port delays are counted from one register
+  near the earliest leaf of a unit's clock tree, while the flops at the ports
+  of these two large units sit up to 65 ps later in it, and the hold repair
+  after global routing buffers paths that the routed netlist does not need.
+  Counting the budgets from the tree's mean latency was not tried, because it
+  changes the constraints of every unit. The tracker meets setup at WC by
+  only 6.3 ps, and the whole top level was not laid out.
+- The whole design misses the clock with ideal clocks before repair
+  (`make synth`, Synthesis above): by 627.7 ps inside side A's tracker, and by
+  up to 425.8 ps on paths between seven pairs of units. Synthesis's layout
+  estimate meets the clock by 55 ps, with 68.3 ps or more on every path
+  between units, but no layout of the whole design confirms it.
 - The synthesized netlist of the top level is simulated only at the small end
   of every parameter range, with cell models written from the libraries'
   functions and without delays (`make netlist-test`, `make netlist-reset-x`),
   because the default build's netlist needs more memory in the simulator
-  than this machine can spare, and those runs were not repeated on the
-  current RTL.
-- The design is large: 1,185,537 cells and 283,763 registers in the last
-  synthesis of the whole design, before the egress gained about 6,100
-  registers a side for its fetch buffers.
-- `test_random_long_atomic_bounces` fails at seed 1 on the default build and
-  is listed in `dv/known_failures.txt`. Host B's FetchAdd-32 arrived 8 cycles
-  before link A dropped, on the line of a Swap that the drop ended with
-  Completer Abort. It is not aborted but sent to host A once link A is back,
-  and answered with data. The link-down rule requires every request queued
-  or parked toward the down side to end with Completer Abort, so this is a
-  fault of the bridge, and it is not fixed.
+  than this machine can spare.
+- The design is large: 1,221,316 cells and 290,139 registers in the
+  synthesis of the whole default build.
 - The link-down bound of 400 cycles has stated limits (interface
   specification, "Link down"). It counts only the cycles in which the
   requester's controller accepts a beat, because the bridge can send nothing
@@ -549,9 +538,7 @@ Each line gives the issue and its reason.
   backlog, is also opened by the tracker's timeout aborts, so a run of
   timeouts delays posted writes for as long as it lasts. Such a run is
   bounded by the tag and lock tables.
-- The tracker's proofs are bounded and were run before the tracker's end
-  picker and the ageing of landed pieces, not on the current tracker. With
-  the full environment they stop at depth 10 (safety) and 12 (stalls), short
+- The tracker's proofs are bounded. With the full environment they stop at depth 10 (safety) and 12 (stalls), short
   of the first end of a read cut into pieces in step 13. Only the runs cut
   down to two requests reach it, at depth 14. The time bound is proved only
   for two requests from the lock stage, no engine read, ticks every 5 cycles
@@ -561,7 +548,7 @@ Each line gives the issue and its reason.
   inductive, so a longer run could find a longer stay, and an unbounded
   engine (abc pdr) stopped without a proof on both models, after 16 and 25
   minutes. At real scale no bound after expiry is proved, and the
-  simulations check the tracker's share of 41 cycles only for the traffic
+  simulations check the tracker's share of 37 cycles only for the traffic
   they make.
 - The lock-stage proofs are bounded, at depth 13 with up to 11 requests and
   at depth 14 with 3.
@@ -591,6 +578,13 @@ Each line gives the issue and its reason.
 - The simulator of `tools/` runs six of the top-level test modules in CI,
   because the whole top-level suite takes over ten minutes there, most of it
   in `test_targets`. `make -C dv sim-test` runs all of them.
+- `make format-check` (outside CI) flags 33 of the RTL files, whose spacing
+  and alignment differ from what the installed formatter writes. Reformatting
+  them would move the lines that the mutant rows name, so it was left for a
+  change of its own.
+- The read path unit test of the cap on engine completions ahead of a
+  tracker command (`test_engine_ends_pass_tracker_ends`) runs only at 32
+  lock entries, the only lock-table size of that testbench's builds.
 - Only a subset of the top-level tests runs at the ends of the parameter
   ranges (`ENDS_TESTS` in `dv/Makefile`), and the unit testbenches cover the
   tag, window, lock and memory ends of their own units. The bounce tests and
