@@ -22,6 +22,7 @@ FIRST = {"held": "held at the far host", "write": "with its write held at the fa
          "starved": "with its write behind posted writes that have no credit",
          "full": "with its write behind a full posted queue"}
 BACKLOG = (0xB000, 0x10000)
+REPLY_BYTES = 0x100
 FIRSTS = [(DIRECT, "held"), (FABRIC, "held"), (FABRIC, "write"), (DIRECT, "egress"), (FABRIC, "egress")]
 
 
@@ -39,6 +40,7 @@ class Plan:
     others: int = 0
     orphans: int = 0
     release: int | None = None
+    replies: int = 0
 
     def __str__(self):
         far = FAR[self.requester].upper()
@@ -47,6 +49,8 @@ class Plan:
             mix += f" behind {self.others} reads of other lines"
         if self.orphans:
             mix += f" and {self.orphans} of the dropped host parked toward it"
+        if self.replies:
+            mix += f" among completions of {self.replies} reads of the dropped host"
         if self.stall:
             mix += f", TX ready of host {self.requester.upper()} low {self.stall:.0%} of cycles"
         if self.release is not None:
@@ -76,7 +80,8 @@ class ParkedDropBase(ErrorBase):
 
     async def scenario(self):
         plans = self.plans()
-        sides = {plan.requester for plan in plans} | {FAR[plan.requester] for plan in plans if plan.orphans}
+        sides = {plan.requester for plan in plans} | {FAR[plan.requester] for plan in plans
+                                                       if plan.orphans or plan.replies}
         for side in sorted(sides):
             await self.setup(side, hold=True, hold_atomics=True)
         self.problems = []
@@ -203,8 +208,26 @@ class ParkedDropBase(ErrorBase):
 
         # same-line requests behind them, the link dropping around the last one
         self.env.ctl[side].tx_backpressure = Policy(self.rng, plan.stall, 4)
+        # reads of the far host held at ours, answered in the beats of our requests
+        replies = []
+        if plan.replies:
+            reply_host = self.far_hosts[far]
+            reply_host.hold = True
+            # A read that crosses 4 KiB is malformed and dropped without a completion, so the
+            # reads start on a boundary of their own size.
+            reply_base = -(-self.next_line[far] // REPLY_BYTES) * REPLY_BYTES
+            self.next_line[far] = reply_base + REPLY_BYTES * plan.replies
+            replies = [self.read(DIRECT, reply_base + REPLY_BYTES * index, REPLY_BYTES, side=far)
+                       for index in range(plan.replies)]
+            await self.wait_for(lambda: len(reply_host.reads) >= plan.replies,
+                                f"{plan}: the reads of host {far.upper()} never reached host {side.upper()}")
+
         order = [(index, line) for index in range(plan.waiting) for line in lines]
-        waiting = [self.waiting_request(side, line, index, plan.reads) for index, line in order[:-1]]
+        waiting = []
+        for index, line in order[:-1]:
+            waiting.append(self.waiting_request(side, line, index, plan.reads))
+            if replies:
+                await reply_host.release(limit=1)
         # reads of other lines just ahead of the last one
         others = [self.next_line[side] + LINE * index for index in range(plan.others)]
         self.next_line[side] += LINE * plan.others
@@ -266,6 +289,12 @@ class ParkedDropBase(ErrorBase):
             await far_host.release()
         far_host.hold = far_host.hold_atomics = False
         await self.env.engine.wait_until(lambda: catcher.all_done(tags), 3000)
+        if replies:
+            reply_host.hold = False
+            await self.env.quiesce(timeout=40000, credits=False)
+            answered = [tag for tag in replies if self.catchers[far].got[tag]]
+            self.log.info("%s: %d of %d reads of host %s answered", plan, len(answered), len(replies), far.upper())
+            reply_host.reads.clear()
         if orphans:
             back_host.hold = back_host.hold_atomics = False
             await back_host.release_atomics()
@@ -416,6 +445,18 @@ class AtomicsParkedDropBusy(ParkedDropBase):
                           Plan(side, FABRIC, "write", 5, delay, down, lines=3, others=8, orphans=4),
                           Plan(side, DIRECT, "held", 5, 4, down, lines=4, release=delay)]
         return plans
+
+
+@case("test_atomics_parked_drop_replies", timeout_us=100000)
+class AtomicsParkedDropReplies(ParkedDropBase):
+    """Host B's atomics wait on three lines toward host A while host A has its own atomics parked
+    toward B and eight reads held at host B, which answers them one completion per request of host
+    B. Link A drops in three such rounds. Host A's reads reach host B in every round, also after a
+    round whose atomics and reads of host A were orphaned, and host B's requests end as in the
+    other cases."""
+
+    def plans(self):
+        return [Plan("b", DIRECT, "held", 5, delay, 6, lines=3, orphans=4, replies=8) for delay in (0, 4, 8)]
 
 
 def sweep(requester, firsts=FIRSTS, waiting=(1, 2, 6), delays=DELAYS, reads=False):
