@@ -363,6 +363,9 @@ Top-level tests
    * - The same drop on a busier bridge: several locked lines, reads of other lines queued just ahead of the last request, posted backlogs ahead of the engine's writes, the dropped host's own atomics parked toward the live side, and a line changing hands just before the drop
      - ``test_atomics_parked_drop_busy``
      -
+   * - Host A's reads held at host B and answered one completion per request of host B while link A drops, with host A's own atomics orphaned in the same rounds, three rounds
+     - ``test_atomics_parked_drop_replies``
+     -
    * - Reset in mid-traffic with atomics, AtomicOp in the first cycle after reset
      - ``test_atomic_reset_mid_traffic``
      -
