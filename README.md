@@ -128,20 +128,18 @@ work at a lower one, so that the longest chains get the cores first. The
 top-level modules are simulated four at a time, longest first, and the two
 parameter ends are built at the same time.
 
-The last `.ci/run`, in a fresh clone with an empty HOME on an 8-core
-machine, took 26 minutes. Layouts and other simulations were
-using most of the cores for the whole run, so the steps below ran slower
-than they would alone. That run was made before the RTL, test and proof
-changes described under Verification below.
+The last `.ci/run`, in a fresh clone of the release RTL with an empty HOME on
+an 8-core machine, passed in 18 minutes 43 seconds, while random simulations
+and other tests used three to four of the cores.
 
 | Step | Time |
 |---|---|
-| `make lint` | 1,314 s, at low priority |
-| `make test` | 1,540 s, of which the top-level suite took 1,539 s |
-| `make elab` | 129 s |
-| `make mutants` | 790 s |
-| `make formal` | 1,347 s, the longest proof 656 s |
-| `make coverage` | 5 s, on the data of the top-level suite |
+| `make lint` | 712 s, at low priority |
+| `make test` | 1,104 s, set by the top-level suite (its longest module, `test_atomics_parked_drop`, 681 s) |
+| `make elab` | 55 s |
+| `make mutants` | 488 s |
+| `make formal` | 818 s, 17 proofs, the longest 381 s |
+| `make coverage` | 2 s, on the data of the top-level suite |
 
 The testbench is cocotb 2.1 with pyuvm and cocotb-coverage. Two cocotbext-pcie
 root complexes enumerate the bridge and hold host memory, and a Python
@@ -154,7 +152,9 @@ says which tool runs each step.
 Figures from the last run of each target, with the make target that
 measured each. The share of offered beats counts the RX segments that carried
 a TLP, so half a beat left idle because the next TLP had no credit counts as
-refused.
+refused. The containment figures count every cycle from the drop, whether the
+requester's controller took a beat or not, so they are never below the count
+of the interface specification.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -167,8 +167,8 @@ refused.
 | link-down containment, every lock entry held by an emulated FetchAdd, alone and behind a posted backlog of the other host | within 400 cycles | 69 and 72 cycles at the small end, 201 and 204 at the default, 362 and 365 at the large end | `make test` (`test_atomic_containment_pending_writes` and `..._backlog` at the default and both ends) |
 | 64-byte reads through a window, 10,000 cycles | not specified | 0.666 completions per cycle, the TX line rate of 64-byte completions | `make -C dv targets` |
 | one-dword register reads back to back, 10,000 cycles | not specified | 0.857 completions per cycle | `make -C dv targets` |
-| line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 98.4% (5,697 of 5,787 lines) | `make coverage` |
-| branch coverage of the same files | at least 90% | 98.6% (4,654 of 4,719 branches) | `make coverage` |
+| line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 98.5% (5,739 of 5,829 lines) | `make coverage` |
+| branch coverage of the same files | at least 90% | 98.6% (4,676 of 4,741 branches) | `make coverage` |
 | cover points named in the test plan | every bin with a goal hit | 23 points, every bin with a goal hit | `make coverage` |
 
 ### Synthesis
@@ -459,21 +459,16 @@ wait behind any read-modify-write.
 
 #### Regression
 
-`make test` passed 747 test cases in the last `.ci/run`, on the RTL before the
-changes above, with no known failure listed in `dv/known_failures.txt`.
-`make lint` and `make elab` are clean. `make formal` passed all 15 proofs of
-that run, the longest (the tracker's time bound at depth 22) in 656 s of its
-1,200 s limit on a loaded machine. The top-level tests ran on the simulator
-of `tools/` only for the modules of `SIM_TESTS`. Outside CI,
-`test_random_long` also passed at seeds 2 to 12 on the same RTL
-(`make -C dv test TESTS=test_random_long SEED=N`), and at its own seed 1 in
-that run. Two reference-model faults that earlier seeds showed (the far read
-of an emulated atomic given to a same-line atomic that the bridge had refused
-in the down state, and a FetchAdd's write given to an earlier CAS of the same
-line whose compare had failed) are fixed in the model, and one bridge fault
-that seed 1 showed on the new rewriter (a completion held in its buffers
-reached a requester after a short link drop) is fixed in the RTL with a unit
-test.
+`make test` passed 801 test cases in the last `.ci/run`, on the release RTL,
+with no known failure listed in `dv/known_failures.txt`. `make lint` and
+`make elab` are clean, and `make formal` passed all 17 proofs, the longest
+(the lock stage's) in 381 s of its 1,200 s limit. The top-level tests ran on
+the simulator of `tools/` only for the modules of `SIM_TESTS`. Outside CI,
+`test_random_long` passed in all eight of its cases at seeds 1 to 12 on the
+release RTL (`make -C dv test TESTS=test_random_long SEED=N`, 96 cases, 221
+to 310 s a seed on a quiet machine). Before the tracker's flush fix, seed 1
+failed in `test_random_long_atomic_bounces` (Faults found and fixed above) and
+seed 9 in the same case on a fault of the reference model, now fixed.
 
 ## Known issues
 
