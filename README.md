@@ -7,6 +7,9 @@ ordinary BARs. The bridge has 512-bit transaction-layer datapaths with two TLP
 starts per beat, runs on one 533 MHz clock shared with both controllers, and
 is written in SystemVerilog for the ASAP7 reference flow.
 
+This version is not release 1.0. Every unit is in RTL and tested, but the
+layouts of two units still miss setup at the slow corner (Known issues).
+
 ```
               side A                                                    side B
  controller A ─RX─▶ parser ─▶ translation ─▶ ordering queues ──────────┐ crossing posted
