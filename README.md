@@ -576,6 +576,10 @@ Each line gives the issue and its reason.
 - The simulator of `tools/` runs six of the top-level test modules in CI,
   because the whole top-level suite takes over ten minutes there, most of it
   in `test_targets`. `make -C dv sim-test` runs all of them.
+- Seven RTL files are longer than the team's guide of about 600 lines: the
+  rewriter (798 lines, ports and declarations included), the atomic engine
+  (753), the top level (749), the tracker (726), the ordering queue and the
+  egress (677 each) and the splitter (636). None was split in this release.
 - `make format-check` (outside CI) flags 33 of the RTL files, whose spacing
   and alignment differ from what the installed formatter writes. Reformatting
   them would move the lines that the mutant rows name, so it was left for a
