@@ -576,6 +576,11 @@ Each line gives the issue and its reason.
 - The simulator of `tools/` runs six of the top-level test modules in CI,
   because the whole top-level suite takes over ten minutes there, most of it
   in `test_targets`. `make -C dv sim-test` runs all of them.
+- The reference model accepts a request refused as peer down only within
+  400 cycles of the far side's drop, while the interface specification lets
+  that side's flush, and so its down state, last longer ("Link down"). A
+  refusal after that would be reported as an error status with no cause. No
+  run has shown one, in 288 random cases and the suite.
 - Seven RTL files are longer than the team's guide of about 600 lines: the
   rewriter (798 lines, ports and declarations included), the atomic engine
   (753), the top level (749), the tracker (726), the ordering queue and the
