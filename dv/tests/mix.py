@@ -75,6 +75,13 @@ class MixBase(AtomicBase):
             ctl.rx_stall = Policy(self.rng, rx / 2, 2)
             ctl.msix_backpressure = Policy(self.rng, msix, 20)
 
+    def random_drop(self, earliest, latest):
+        """A bounce of either link for 1 to 8 or 9 to 300 cycles, starting at an operation index
+        in [earliest, latest), as `epoch` takes it in `link_at`."""
+        side = self.rng.choice(SIDES)
+        down = self.rng.choice((self.rng.randint(1, 8), self.rng.randint(9, 300)))
+        return (self.rng.randrange(earliest, latest), side, down)
+
     def calm(self):
         for side in SIDES:
             ctl = self.env.ctl[side]

@@ -1,6 +1,6 @@
 """Link drops of either side at random moments of mixed traffic."""
 
-from bench import SIDES, case
+from bench import case
 from test_atomics import DIRECT
 from mix import MixBase
 
@@ -17,9 +17,7 @@ class LinkDropsRandom(MixBase):
         await self.prepare()
         self.traffic_policies()
         for _ in range(8):
-            side = self.rng.choice(SIDES)
-            down = self.rng.choice((self.rng.randint(1, 8), self.rng.randint(9, 300)))
-            await self.epoch(120, 0.0, link_at=(self.rng.randrange(20, 100), side, down))
+            await self.epoch(120, 0.0, link_at=self.random_drop(20, 100))
             self.check_memory()
             self.end_epoch()
         self.calm()

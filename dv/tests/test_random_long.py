@@ -28,9 +28,7 @@ class RandomLong(MixBase):
         for number in range(self.epochs):
             link_at = None
             if number % 3 == 2:
-                side = self.rng.choice(SIDES)
-                down = self.rng.choice((self.rng.randint(1, 8), self.rng.randint(9, 300)))
-                link_at = (self.rng.randrange(20, 150), side, down)
+                link_at = self.random_drop(20, 150)
             await self.epoch(250, 0.1, link_at=link_at)
             self.check_memory()
             self.end_epoch()
@@ -52,9 +50,7 @@ class RandomLongAtomicBounces(MixBase):
         await self.prepare()
         self.traffic_policies()
         for _ in range(12):
-            side = self.rng.choice(SIDES)
-            down = self.rng.choice((self.rng.randint(1, 8), self.rng.randint(9, 300)))
-            await self.epoch(160, 0.05, link_at=(self.rng.randrange(10, 120), side, down))
+            await self.epoch(160, 0.05, link_at=self.random_drop(10, 120))
             self.check_memory()
             self.end_epoch()
         self.calm()
@@ -117,9 +113,7 @@ class RandomLongFarSplits(MixBase):
         for number in range(12):
             link_at = None
             if number % 3 == 2:
-                side = self.rng.choice(SIDES)
-                down = self.rng.choice((self.rng.randint(1, 8), self.rng.randint(9, 300)))
-                link_at = (self.rng.randrange(20, 150), side, down)
+                link_at = self.random_drop(20, 150)
             await self.epoch(250, 0.05, link_at=link_at)
             self.check_memory()
             self.end_epoch()
@@ -194,9 +188,7 @@ class RandomLongFarErrors(MixBase):
         for number in range(12):
             link_at = None
             if number % 3 == 2:
-                side = self.rng.choice(SIDES)
-                down = self.rng.choice((self.rng.randint(1, 8), self.rng.randint(9, 300)))
-                link_at = (self.rng.randrange(20, 150), side, down)
+                link_at = self.random_drop(20, 150)
             await self.epoch(250, 0.05, link_at=link_at)
             self.check_memory()
             self.end_epoch()
@@ -258,9 +250,7 @@ class RandomLongLookup(MixBase):
         for number in range(12):
             link_at = None
             if number % 3 == 2:
-                side = self.rng.choice(SIDES)
-                down = self.rng.choice((self.rng.randint(1, 8), self.rng.randint(9, 300)))
-                link_at = (self.rng.randrange(20, 150), side, down)
+                link_at = self.random_drop(20, 150)
             await self.epoch(250, 0.05, link_at=link_at)
             self.check_memory()
             self.end_epoch()
