@@ -132,16 +132,15 @@ top-level modules are simulated four at a time, longest first, and the two
 parameter ends are built at the same time.
 
 The last `.ci/run`, in a fresh clone of the release commit with an empty
-HOME on an 8-core machine, passed in 17 minutes 9 seconds, while random
-simulations used two to four of the cores.
+HOME on an 8-core machine, passed in 15 minutes 45 seconds.
 
 | Step | Time |
 |---|---|
-| `make lint` | 605 s, at low priority |
-| `make test` | 1,008 s, set by the top-level suite (its longest module, `test_atomics_parked_drop`, 618 s) |
-| `make elab` | 36 s |
-| `make mutants` | 464 s |
-| `make formal` | 710 s, 17 proofs, the longest 331 s |
+| `make lint` | 624 s, at low priority |
+| `make test` | 926 s, set by the top-level suite (its longest module, `test_atomics_parked_drop`, 568 s) |
+| `make elab` | 46 s |
+| `make mutants` | 444 s |
+| `make formal` | 507 s, 17 proofs, the longest 306 s |
 | `make coverage` | 3 s, on the data of the top-level suite |
 
 The testbench is cocotb 2.1 with pyuvm and cocotb-coverage. Two cocotbext-pcie
@@ -465,7 +464,7 @@ wait behind any read-modify-write.
 `make test` passed 802 test cases in the last `.ci/run`, on the release RTL,
 with no known failure listed in `dv/known_failures.txt`. `make lint` and
 `make elab` are clean, and `make formal` passed all 17 proofs, the longest
-(the lock stage's) in 331 s of its 1,200 s limit. The top-level tests ran on
+(the tracker's time bound at depth 22) in 306 s of its 1,200 s limit. The top-level tests ran on
 the simulator of `tools/` only for the modules of `SIM_TESTS`. Outside CI,
 `test_random_long` passed in all eight of its cases at seeds 1 to 12 on the
 release RTL (`make -C dv test TESTS=test_random_long SEED=N`, 96 cases, 221
