@@ -443,10 +443,11 @@ Every TLP received on a side gets one outcome. The first matching row applies.
      - (none)
 
 The peer-down row applies only to requests through a window, so requests to
-BAR0 and BAR4 never see it. Bus Master Enable is sampled when a TLP is
-classified, so software clears it only when the bridge holds no traffic
-toward that side. The byte-enable rules are those of PCIe memory
-requests. A request of one dword has Last BE zero, a longer request has
+BAR0 and BAR4 never see it. A TLP is classified when its header arrives,
+with the translation, requester-ID and far-side state of that cycle. Bus
+Master Enable is sampled when a TLP is classified, so software clears it
+only when the bridge holds no traffic toward that side. The byte-enable
+rules are those of PCIe memory requests. A request of one dword has Last BE zero, a longer request has
 non-zero First and Last BE, and the enabled bytes are contiguous except in a
 request of one dword or a quadword-aligned request of two dwords. AtomicOps are
 not checked against them.
