@@ -316,6 +316,10 @@ module edy_np_serve
   // per cycle and a full table toward a failed side drains in half the time
   logic      [1:0] abt_drop;
   logic      [1:0] abt_out_valid;
+  logic      [1:0] abt_yield;
+  logic      [1:0] abt_slot_open;
+  logic            lead_due_q;
+  logic            lead_turn_q;
   logic      [1:0] abt_fresh_q;
   logic      [1:0] abt_wait_q;
   np_reply_t [1:0] abt_reply_q;
@@ -347,7 +351,8 @@ module edy_np_serve
 
     // Like the service, the lane reads its candidate before it knows it can take it. After
     // a cycle in which the egress held the stage back it stops reading, so a blocked lane
-    // does not starve the service of its bank.
+    // does not starve the service of its bank. A cycle given up to a tagless abort does not
+    // count, as the stage moves in the next one.
     assign abt_read[h] = abt_pick_valid[h] && !abt_wait_q[h];
     assign abt_read_index[h] = abt_pick_index[h];
     assign abt_take[h] = abt_pick_valid[h] && abt_grant[h] && (!abt_valid_q[h] || abt_fire[h]);
@@ -360,7 +365,7 @@ module edy_np_serve
         abt_wait_q[h]  <= 1'b0;
       end else begin
         abt_fresh_q[h] <= abt_take[h];
-        abt_wait_q[h]  <= abt_valid_q[h] && !abt_fire[h];
+        abt_wait_q[h]  <= abt_valid_q[h] && !abt_drop[h] && !rw_trk_abort_ready;
         if (!abt_valid_q[h] || abt_fire[h]) begin
           abt_valid_q[h] <= abt_take[h];
           abt_tag_q[h]   <= {abt_pick_index[h], 1'(h)};
@@ -378,31 +383,47 @@ module edy_np_serve
 
     // A requester that went down meanwhile gets nothing
     assign abt_drop[h] = tag_orphan_q[abt_tag_q[h]] || err_trk_req_down;
-    assign abt_fire[h] = abt_valid_q[h] && (abt_drop[h] || rw_trk_abort_ready);
+    assign abt_yield[h] = lead_due_q && (lead_turn_q == 1'(h)) && abt_valid_q[1-h];
+    assign abt_fire[h] = abt_valid_q[h] && (abt_drop[h] || (rw_trk_abort_ready && !abt_yield[h]));
     assign abt_done[h] = abt_fire[h] && tag_last_q[abt_tag_q[h]];
 
     assign abt_out_valid[h] = abt_valid_q[h] && !abt_drop[h];
+    assign abt_slot_open[h] = !abt_out_valid[h] || abt_yield[h];
   end
 
-  // A tagless abort of a request with nothing issued takes a lane that no stage uses
+  // A request that the splitter ends without a tag takes an open slot. When its abort found
+  // no slot, one stage gives up its slot in the next cycle, the two lanes taking turns, so a
+  // full table and the requests still waiting for a tag share the two aborts per cycle. The
+  // yield comes from a register because the splitter's abort is too deep for the lanes' fire
+  // and take, and a yield that the splitter does not use costs its lane a cycle.
   logic      lead_abort;
   rw_abort_t lead_record;
 
   assign lead_abort = split_abort_go && split_lead;
-  assign abt_lane_free = rw_trk_abort_ready && (abt_out_valid != 2'b11);
+  assign abt_lane_free = rw_trk_abort_ready && (abt_slot_open != 2'b00);
   assign lead_record.rec = split_abort_cmd.rec;
   assign lead_record.status = split_abort_cmd.status;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_due_q  <= 1'b0;
+      lead_turn_q <= 1'b0;
+    end else begin
+      lead_due_q  <= lead_abort && !abt_lane_free;
+      lead_turn_q <= lead_turn_q ^ ((abt_yield != 2'b00) && rw_trk_abort_ready);
+    end
+  end
+
   always_comb begin
     for (int h = 0; h < 2; h++) begin
-      trk_rw_abort_valid[h]  = abt_out_valid[h];
+      trk_rw_abort_valid[h]  = abt_out_valid[h] && !abt_yield[h];
       trk_rw_abort[h].rec    = record_join(tag_info_q[abt_tag_q[h]], abt_reply[h]);
       trk_rw_abort[h].status = tag_status_q[abt_tag_q[h]];
     end
-    if (lead_abort && !abt_out_valid[1]) begin
+    if (lead_abort && abt_slot_open[1]) begin
       trk_rw_abort_valid[1] = 1'b1;
       trk_rw_abort[1]       = lead_record;
-    end else if (lead_abort && !abt_out_valid[0]) begin
+    end else if (lead_abort && abt_slot_open[0]) begin
       trk_rw_abort_valid[0] = 1'b1;
       trk_rw_abort[0]       = lead_record;
     end

@@ -436,7 +436,7 @@ module edy_np_split
   // Tagless completer abort: nothing issued yet, or the rest after a piece already served
   assign split_abort_req = split_cut && !split_orphan_q && !prev_ended && !err_trk_req_down &&
                            (split_first_q || prev_waiting);
-  // With nothing issued the abort takes a free lane of the abort path, else it follows the
+  // With nothing issued the abort takes an open slot of the abort path, else it follows the
   // served pieces on the command port
   // An abort for a request that expired waits until its timeout can be logged
   assign own_log = split_abort_req && (split_age_q >= AGE_EXPIRED) && !err_trk_cpl_down;
@@ -485,7 +485,7 @@ module edy_np_split
 
   // A buffered request that has expired behind a held splitter is answered from the
   // buffer, ahead of the request in the splitter. Nothing of it has left, so it needs
-  // one tagless abort on a free lane and no tag. It waits while the splitter issues or
+  // one tagless abort on the abort path and no tag. It waits while the splitter issues or
   // finishes a request, because both use the same outputs toward the tracker.
   assign pass_index = !(inbuf_valid_q[0] && inbuf_q[0].lck.req.age >= AGE_EXPIRED);
   assign pass_entry = inbuf_q[pass_index];

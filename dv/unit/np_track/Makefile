@@ -16,7 +16,7 @@ TESTS_common := test_reads_basic test_row_pop_as_ready test_full_table_far_down 
   test_far_down_cut_reads_full_table test_far_down_cut_long_reads_full_table \
   test_native_bad_completion_releases_line \
   test_completion_just_before_far_drop test_completion_cut_in_header_beat \
-  test_timeouts_waiting_for_tags
+  test_timeouts_waiting_for_tags test_far_down_waiting_requests_share_abort_rate
 TESTS_tags256 := $(TESTS_common) test_reads_every_size test_small_alignments \
   test_unexpected_and_bad_completions test_status_and_poison test_timeout_short \
   test_expired_behind_held_splitter \

@@ -831,6 +831,45 @@ async def test_flush_512_tags_in_400_cycles(dut):
     await full_table_far_down(dut, 400)
 
 
+# Cycles from the drop to the first abort at the egress: the drop delay of 5, the abort
+# picker's two registers, the lane stage and the rewriter's buffer and output
+ABORT_LATENCY = 12
+
+
+@np_test
+async def test_far_down_waiting_requests_share_abort_rate(dut):
+    """A full tag table toward a side that goes down, and an eighth as many reads still waiting
+    for a tag. The reads without a tag are answered on the abort path among the aborts of the
+    outstanding tags, so the whole stream leaves at two aborts per cycle and the last one within
+    half the number of requests, plus the path's latency, after the drop."""
+    bench = Bench(dut, seed=149, n_tag=N_TAG)
+    await bench.reset()
+    bench.far_policy = lambda piece: []
+    waiting = N_TAG // 8
+    for index in range(N_TAG):
+        bench.add_read(0x8800_0000 + index * 4096, 1 + index % 16, expect_status=CPL_CA,
+                       status_at=0, bridge_status=True)
+    for index in range(waiting):
+        bench.add_read(0x9800_0000 + index * 4096, 1 + index % 16, expect_status=CPL_CA,
+                       status_at=0, bridge_status=True, pieces=False)
+    assert await bench.run_until(lambda: len(bench.piece_log) == N_TAG, 4 * N_TAG + 100), \
+        f"only {len(bench.piece_log)} pieces issued"
+    await bench.run(40)
+    assert len(bench.piece_log) == N_TAG, "a read got a tag beyond the table"
+    assert any(not bench.checks[ident].done for ident in range(N_TAG, N_TAG + waiting))
+    down_at = far_drop_with_free_egress(bench)
+    assert await bench.run_until(bench.all_done, 2000), "aborts did not finish"
+    total = N_TAG + waiting
+    done = sorted(check.done_cycle - down_at for check in bench.checks.values())
+    bound = max((total + 1) // 2, waiting) + ABORT_LATENCY
+    dut._log.info("%d aborts, first %d and last %d cycles after the drop, bound %d", total,
+                  done[0], done[-1], bound)
+    assert bench.aborts_taken == total, f"{bench.aborts_taken} of {total} aborts on the abort path"
+    assert done[-1] <= bound, f"last abort {done[-1]} cycles after the drop, bound {bound}"
+    assert await bench.run_until(lambda: bench.flush_done, 100), "flush not reported done"
+    bench.finish()
+
+
 @np_test
 async def test_far_down_mixed_paths(dut):
     """Far side down while some long reads have their first piece answered: those end behind
