@@ -356,7 +356,7 @@ non-posted credit from the far host) or no tag is free. Requests can reach us
 older than the one ahead of them, since parked requests leave the side queue
 after younger ones and engine reads carry the atomic's age. We answer such a
 request from the buffer, ahead of the one in the splitter, with a tagless
-abort on a free lane, entry 0 first. For example, a read that arrives expired
+abort on the abort path, entry 0 first. For example, a read that arrives expired
 behind a 2 KiB read whose pieces the far egress holds back gets its Completer
 Abort within a few cycles, and not when the long read expires up to a period
 later. Only aborts of different requests change places this way, and an
@@ -460,12 +460,22 @@ is ended as described below. We
 send such aborts on a header-only path of their own. Two pickers, one over the
 even tags and one over the odd tags, each feed a one-entry stage, so two aborts
 leave per cycle. A request that the splitter answers without a tag, because
-the far side went down or it expired before any piece went out, takes a lane
+the far side went down or it expired before any piece went out, takes a slot
 that neither stage uses, and so does an expired request answered from the
-input buffer. The rewriter keeps up to two pairs in flops, so its ready
-toward the tracker is a flop, builds the headers of the oldest pair like any
-other end and hands the pair to the egress, which packs both into one beat
-ahead of its other traffic. The buffer adds a cycle to every abort but keeps
+input buffer. When such an abort finds both slots taken, one stage gives up
+its slot in the next cycle, the even and the odd stage taking turns. The
+splitter's abort logic is too deep for the stages' moves, so the yield is
+taken from a register, and a yield that the splitter does not use costs that
+stage a cycle. While both stages are busy the splitter therefore answers one
+request every other cycle, and the stages fill both slots in the cycles
+between. For example, with 512 tags outstanding and 64 reads still waiting
+for a tag when the far side drops, the 576 aborts fill 288 cycles at two per
+cycle, and the last one leaves a few cycles later than that (see Results).
+
+The rewriter keeps up to two pairs in flops, so its ready toward the tracker
+is a flop, builds the headers of the oldest pair like any other end and hands
+the pair to the egress, which packs both into one beat ahead of its other
+traffic. The buffer adds a cycle to every abort but keeps
 two per cycle.
 
 Every other end stays on the service path, behind its read's earlier
@@ -659,11 +669,13 @@ Results
    * - Measure
      - Result
    * - unit tests (``make -C dv/unit/np_track``)
-     - 41 of 41 pass with 256 tags, 21 of 21 with 32, 23 of 23 with 512
+     - 42 of 42 pass with 256 tags, 22 of 22 with 32, 24 of 24 with 512
    * - full table toward a side that goes down, last abort after the down event
      - 138 cycles with 256 tags, 266 cycles with 512 tags (target 400)
+   * - the same with an eighth as many reads still waiting for a tag
+     - 26, 150 and 294 cycles with 32, 256 and 512 tags
    * - the same with every lock entry held by an unanswered atomic and the side queue full
-     - 66, 178 and 306 cycles with 32, 256 and 512 tags
+     - 61, 158 and 286 cycles with 32, 256 and 512 tags
    * - full table of 1 KiB reads with the first piece landed behind a stalled egress, last
        abort after the down event
      - 49, 126 and 254 cycles with 32, 256 and 512 tags
