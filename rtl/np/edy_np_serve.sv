@@ -388,14 +388,15 @@ module edy_np_serve
     assign abt_done[h] = abt_fire[h] && tag_last_q[abt_tag_q[h]];
 
     assign abt_out_valid[h] = abt_valid_q[h] && !abt_drop[h];
-    assign abt_slot_open[h] = !abt_out_valid[h] || abt_yield[h];
+    assign abt_slot_open[h] = !abt_valid_q[h] || abt_yield[h];
   end
 
   // A request that the splitter ends without a tag takes an open slot. When its abort found
   // no slot, one stage gives up its slot in the next cycle, the two lanes taking turns, so a
   // full table and the requests still waiting for a tag share the two aborts per cycle. The
   // yield comes from a register because the splitter's abort is too deep for the lanes' fire
-  // and take, and a yield that the splitter does not use costs its lane a cycle.
+  // and take, and a yield that the splitter does not use costs its lane a cycle. A slot whose
+  // stage drops an orphan counts as taken, which keeps the orphan lookup off the splitter.
   logic      lead_abort;
   rw_abort_t lead_record;
 
