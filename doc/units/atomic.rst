@@ -152,6 +152,16 @@ that wait for the egress. The exit takes one atomic per cycle, in the order resu
 and late register, shares the lock release with the write (the write goes first), and hands the
 atomic's record to the completion queue, which answers it without a slot.
 
+Atomics that time out together must leave at one per cycle, because the specification lets
+the n-th of them end only n cycles late. Every step of the exit therefore takes a new atomic in
+the cycle in which the last one leaves. The completion queue keeps the exit's atomics in two
+registers in front of its output stage, with a registered ready that says there is room for one
+more after this cycle. The late register is read for in every cycle in which that ready is
+high, also while it still holds an atomic. The data lands in the next cycle if the register is
+free or its atomic leaves then, and is dropped and read again otherwise. Each timed-out entry
+still goes through the ALU as well, whenever the stages have room, so with the egress held
+the entries drain through the ALU and the late register together at one per cycle.
+
 The result goes to the far egress's atomic port as a posted write of the operand size, every
 byte enabled, with the bridge's requester ID on the far side, tag 0, the request's TC and
 attributes, and a 3DW or 4DW header by address. The row is in address-aligned format. Its valid
@@ -337,8 +347,9 @@ Ports
    * - ``atm_trk_log``, ``trk_atm_log_ok``
      - out, in
      - Timeout of an atomic whose data had arrived, for the tracker's log, from flops a cycle
-       after its completion left the queue. A second timed-out atomic does not leave in that
-       cycle, so the tracker's count of pending logs cannot pass its limit.
+       after its completion left the queue. One log can be on its way when the engine reads
+       ``trk_atm_log_ok``, so the tracker drops the flag one log before its count is full, and
+       a timed-out atomic can leave in every cycle.
 
 Verification
 ------------
@@ -362,7 +373,27 @@ while the result stage's atomic has not timed out (``a_post_in_time``), and it s
 until taken unless that atomic times out or the far side goes down (``a_post_hold``).
 
 The atomic tests of the read-path testbench (``make -C dv/unit/np_track atomics``) and the
-top-level atomics tests check the results against the far memory model. The build
+top-level atomics tests check the results against the far memory model. The same testbench is
+also built with 64 lock entries (``make -C dv/unit/np_track locks64``), where it runs those
+tests and the tests below, in which one emulated atomic per lock entry times out. They send
+FetchAdds, Swaps and CASes that hit, two per cycle into the crossing queue at a 2 us timeout,
+and answer every read 4 to 8 cycles after it leaves. Each test works out the bound of every
+atomic from the cycle it entered the queue: 9T/8 + 64 cycles at the ports, less the 8 cycles
+a request can take to reach the queue and the 5 that a completion takes from the rewriter to
+the port. The k-th atomic to end must start its Completer Abort at most k cycles past its
+bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``test_atomic_timeouts_together_in_engine``
+     - the far egress takes no write, so all 64 time out in the entries and the stages,
+       in bursts sent 1, 50 and 100 cycles after an age tick
+   * - ``test_atomic_timeouts_together_in_queue``
+     - the far egress takes every write once all reads have left but reports none sent, so
+       all 64 time out in the completion queue, with the same bursts The build
 ``make -C dv/unit/lock atomic`` runs the request path with 32 tags and 64 lock entries, so
 both RAMs are macros. Two of its tests aim at the RAM ports. Each counts the cycles in which a
 collision happened and fails if there was none, and checks every old value and the far
@@ -482,6 +513,18 @@ Results
        after the far side goes down (bound 144).
    * - the same queue tests on the queue that served a push before a head read
      - the push run test fails, with a head held back 34 cycles
+   * - atomics that time out together in the engine, 64 entries
+       (``test_atomic_timeouts_together_in_engine``)
+     - pass. With the burst one cycle after a tick the 64th to end starts 15 cycles past its
+       bound, and every atomic at least 48 cycles before its bound plus its place.
+   * - the same test on the engine whose completion queue took an abort only every other
+       cycle and whose late register took an entry every third cycle
+     - fails. The 64th to end starts 78 cycles past its bound, and two atomics end 12 and 14
+       cycles past their bound plus their place.
+   * - atomics that time out together in the completion queue, 64 entries
+       (``test_atomic_timeouts_together_in_queue``)
+     - pass, the 64th to end 47 cycles past its bound and every atomic at least 17 cycles
+       before its bound plus its place, the same as before the change of the exit
    * - synthesis of ``edy_atomic`` alone, 32 entries, slow corner, worst slack with ideal
        clocks before repair (``make synth SYNTH_TOP=edy_atomic``), every port at the
        controllers' delay of 563 ps

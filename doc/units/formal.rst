@@ -508,9 +508,12 @@ for the steps within its depth, counted from reset.
   is proved (see At real scale above). The SVA
   ``a_trk_end_by_bound`` checks the tracker's share of 37 cycles, and the top-level
   ``a_completion_in_time`` the whole 9T/8 + 64 from the request path's input to the rewriter's
-  output, in every simulation. Both give a request one cycle more for every cycle in which a
-  request that expired at the same or an earlier tick ends, as the specification lets
-  requests that expire together end one per cycle.
+  output, in every simulation. Both credit a request for the requests that expired at the same
+  or an earlier tick and ended after it expired, as the specification lets requests that expire
+  together end one per cycle. ``a_trk_end_by_bound`` gives one cycle for every cycle in which
+  the tracker ends such a request. ``a_completion_in_time`` gives one cycle for every such
+  request, whether the tracker or the atomic engine ends it, and takes a request's expiring tick
+  from the cycle it entered the crossing queue.
 
 The time proof leaves everything around the tracker free. The far egress may hold requests
 back for the whole proof, completions may arrive on both lanes in every beat, and an age tick

@@ -373,7 +373,8 @@ selects one of them, and the flag that a count is full is registered with it. Th
 its log, because a far host that sends a logged completion on both lanes in every
 beat would otherwise hold every later timeout for as long as it goes on. A timeout
 is logged without a header, so a count is all that a source keeps. A source waits only
-when its count is full, at 65,535 pending logs.
+when its count is full, at 65,535 pending logs. The engine's log leaves a flop a cycle after
+its timeout, so its flag drops at 65,534, leaving room for the log on its way.
 
 Requester side down. While ``err_trk_req_down`` is high every allocated tag is
 marked orphaned, and so is every request in the input buffer and the splitter.

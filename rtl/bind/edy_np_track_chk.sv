@@ -85,8 +85,13 @@ module edy_np_track_chk
   logic          open_sent        [N_ORIG];
   logic   [15:0] open_req_id      [N_ORIG];
   longint        open_since       [N_ORIG];
-  // Cycles in which a request that expired no later ended, one of which each may wait
+  // Tick at which each request expires, and the requests that expired at that tick or
+  // earlier and ended since, one cycle each of which it may wait past the bound
+  int unsigned   open_expiry      [N_ORIG];
   int unsigned   open_credit      [N_ORIG];
+  // Requests ended in this cycle: the last completion and the two aborts
+  logic             end_valid     [3];
+  logic [TAG_W-1:0] end_tag       [3];
   longint        now;
   longint        bound;
   logic          final_push;
@@ -151,6 +156,12 @@ module edy_np_track_chk
     tag_reused = oq_trk_np_valid && trk_oq_np_ready && !take_orphan &&
                  open_valid[oq_trk_np.hdr.tag] &&
                  open_req_id[oq_trk_np.hdr.tag] == oq_trk_np.hdr.req_id;
+    end_valid[0] = final_push && final_matches;
+    end_tag[0]   = hdr_wdata.hdr.tag;
+    for (int k = 0; k < 2; k++) begin
+      end_valid[k+1] = abort_push[k] && abort_matches[k];
+      end_tag[k+1]   = abort_wdata[k].hdr.tag;
+    end
     overdue = 1'b0;
     for (int t = 0; t < N_ORIG; t++) begin
       if (open_valid[t] && now - open_since[t] > bound + longint'(open_credit[t])) begin
@@ -167,6 +178,8 @@ module edy_np_track_chk
         open_sent[t]   <= 1'b0;
         open_req_id[t] <= '0;
         open_since[t]  <= 0;
+        open_expiry[t] <= 0;
+        open_credit[t] <= 0;
       end
     end else begin
       now <= now + 1;
@@ -187,12 +200,31 @@ module edy_np_track_chk
             open_valid[abort_wdata[k].hdr.tag] <= 1'b0;
           end
         end
-        // Requests of the live link are owed a completion
+        // Requests that expire together end one per cycle, whether the tracker or the engine
+        // ends them, so every end since the tick of a request that expired no later gives
+        // it a cycle more
+        for (int t = 0; t < N_ORIG; t++) begin
+          if (open_valid[t] && ticks_now > open_expiry[t]) begin
+            int unsigned ended;
+            ended = 0;
+            for (int e = 0; e < 3; e++) begin
+              if (end_valid[e] && int'(end_tag[e]) != t &&
+                  open_expiry[end_tag[e]] <= open_expiry[t]) begin
+                ended++;
+              end
+            end
+            open_credit[t] <= open_credit[t] + ended;
+          end
+        end
+        // Requests of the live link are owed a completion. The age of a request counts the
+        // ticks after the cycle it entered the crossing queue.
         if (oq_trk_np_valid && trk_oq_np_ready && !take_orphan) begin
           open_valid[oq_trk_np.hdr.tag]  <= 1'b1;
           open_sent[oq_trk_np.hdr.tag]   <= 1'b0;
           open_req_id[oq_trk_np.hdr.tag] <= oq_trk_np.hdr.req_id;
           open_since[oq_trk_np.hdr.tag]  <= now;
+          open_expiry[oq_trk_np.hdr.tag] <= take_enq_ticks + int'(AGE_EXPIRED) - 1;
+          open_credit[oq_trk_np.hdr.tag] <= 0;
         end
       end
     end
@@ -296,6 +328,7 @@ module edy_np_track_chk
   logic               trk_shadow      [N_ORIG];
   logic        [15:0] trk_req_id      [N_ORIG];
   logic        [ 3:0] trk_age         [N_ORIG];
+  int unsigned        trk_credit      [N_ORIG];
   int unsigned        trk_stall       [N_ORIG];
   int unsigned        trk_drain       [N_ORIG];
   int unsigned        trk_expiry      [N_ORIG];
@@ -383,7 +416,7 @@ module edy_np_track_chk
     for (int t = 0; t < N_ORIG; t++) begin
       if (trk_open[t] && !trk_orphan[t] && trk_stall[t] > STALL_MAX) trk_stalled = 1'b1;
       if (trk_open[t] && !trk_orphan[t] && !err_trk_req_down &&
-          trk_drain[t] > DRAIN_MAX + open_credit[t]) begin
+          trk_drain[t] > DRAIN_MAX + trk_credit[t]) begin
         trk_late = 1'b1;
       end
     end
@@ -430,7 +463,7 @@ module edy_np_track_chk
         trk_age[t]    <= '0;
         trk_stall[t]  <= 0;
         trk_drain[t]  <= 0;
-        open_credit[t] <= 0;
+        trk_credit[t] <= 0;
         trk_expiry[t] <= 0;
         trk_enq_ticks[t] <= 0;
         trk_enq_cycle[t] <= 0;
@@ -456,7 +489,7 @@ module edy_np_track_chk
         // one that expired at the same or an earlier tick gives a cycle more.
         if (trk_open[t] && trk_age[t] == AGE_EXPIRED) begin
           if (trk_late_end && trk_late_tick <= trk_expiry[t]) begin
-            open_credit[t] <= open_credit[t] + 1;
+            trk_credit[t] <= trk_credit[t] + 1;
           end
           if (now >= trk_due[t]) begin
             trk_drain[t] <= trk_drain[t] + 1;
@@ -491,7 +524,7 @@ module edy_np_track_chk
         trk_age[lck_trk_np.req.hdr.tag] <= trk_aged(lck_trk_np.req.age, trk_oq_age_tick);
         trk_stall[lck_trk_np.req.hdr.tag] <= 0;
         trk_drain[lck_trk_np.req.hdr.tag] <= 0;
-        open_credit[lck_trk_np.req.hdr.tag] <= 0;
+        trk_credit[lck_trk_np.req.hdr.tag] <= 0;
         trk_expiry[lck_trk_np.req.hdr.tag] <= trk_expired_at(
             lck_trk_np.req.age, trk_oq_age_tick, trk_enq_ticks[lck_trk_np.req.hdr.tag], trk_ticks);
         trk_due[lck_trk_np.req.hdr.tag] <= trk_due_from(
@@ -508,7 +541,7 @@ module edy_np_track_chk
         trk_age[atm_trk_rd.lck.req.hdr.tag] <= trk_aged(atm_trk_rd.lck.req.age, trk_oq_age_tick);
         trk_stall[atm_trk_rd.lck.req.hdr.tag] <= 0;
         trk_drain[atm_trk_rd.lck.req.hdr.tag] <= 0;
-        open_credit[atm_trk_rd.lck.req.hdr.tag] <= 0;
+        trk_credit[atm_trk_rd.lck.req.hdr.tag] <= 0;
         trk_expiry[atm_trk_rd.lck.req.hdr.tag] <= trk_expired_at(
             atm_trk_rd.lck.req.age, trk_oq_age_tick, trk_enq_ticks[atm_trk_rd.lck.req.hdr.tag],
             trk_ticks);

@@ -229,6 +229,8 @@ module edy_atomic
   logic                                   late_fetch;
   logic                                   late_fetch_q;
   logic       [LOCK_SEL_W-1:0]            late_fetch_idx_q;
+  logic                                   late_load;
+  logic                                   cplq_abort_ready;
   atm_entry_t                             entry_rdata;
   logic       [         127:0]            old_rdata;
   logic                                   read_valid_q;
@@ -348,7 +350,7 @@ module edy_atomic
           rel_pending_q[e] <= 1'b1;
         end
         if ((compute_load && compute_fetch_idx_q == index) ||
-            (late_fetch_q && late_fetch_idx_q == index)) begin
+            (late_load && late_fetch_idx_q == index)) begin
           state_q[e] <= ATM_BUSY;
         end
 
@@ -383,10 +385,12 @@ module edy_atomic
   // ahead of any read, and the arriving old value likewise writes the old-value
   // RAM. A read goes out only in a cycle its RAM is not written, the ALU's read
   // ahead of the tracker's. Each lands in its register in the next cycle if that
-  // register is free then, and is otherwise dropped and made again.
+  // register is free then, and is otherwise dropped and made again. The late register is
+  // read for in every cycle in which the abort exit can take an atomic, so that it passes
+  // one timed-out entry per cycle.
   assign compute_fetch = compute_any && !accept && !data_valid_q &&
                          !(alu_valid_q && sum_valid_q && result_valid_q);
-  assign late_fetch = late_any && !accept && !compute_fetch && !late_valid_q && !late_fetch_q;
+  assign late_fetch = late_any && !accept && !compute_fetch && (!late_valid_q || cplq_abort_ready);
   assign issue_fetch = issue_any && !accept && !compute_fetch && !late_fetch &&
                        (!read_valid_q || trk_atm_rd_ready);
 
@@ -535,7 +539,6 @@ module edy_atomic
   logic               send_write;
   logic               post_ready_q;
   logic               cplq_full_next;
-  logic               cplq_abort_ready;
   logic               alu_free;
   logic               alu_exit;
   logic               sum_exit;
@@ -783,11 +786,13 @@ module edy_atomic
   // the timeout
   atm_stage_t late_q;
 
+  assign late_load = late_fetch_q && (!late_valid_q || late_exit);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_valid_q <= 1'b0;
       late_q       <= '0;
-    end else if (late_fetch_q) begin
+    end else if (late_load) begin
       late_valid_q  <= 1'b1;
       late_q.idx    <= late_fetch_idx_q;
       late_q.entry  <= entry_rdata;

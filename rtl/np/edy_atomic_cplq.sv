@@ -395,40 +395,72 @@ module edy_atomic_cplq
     end
   end
 
-  // Atomics aborted by the engine wait in one register for the output stage
-  logic       abort_valid_q;
-  np_record_t abort_rec_q;
-  logic       abort_orphan_q;
-  logic       abort_far_down_q;
-  logic       abort_counted_q;
-  logic       abort_take;
+  // Atomics aborted by the engine wait in two registers for the output stage, entry 0 ahead.
+  // The ready is registered as room for one more after this cycle, so with one abort leaving
+  // in every cycle the buffer still takes one in every cycle.
+  logic       [1:0] abort_valid_q;
+  np_record_t [1:0] abort_rec_q;
+  logic       [1:0] abort_orphan_q;
+  logic       [1:0] abort_far_down_q;
+  logic       [1:0] abort_counted_q;
+  logic             abort_ready_q;
+  logic             abort_push;
+  logic             abort_take;
+  logic             abort_slot;
+  logic       [1:0] abort_valid_next;
 
-  assign cplq_abort_ready = !abort_valid_q;
+  assign abort_push       = cplq_abort_valid && abort_ready_q;
+  assign cplq_abort_ready = abort_ready_q;
+
+  // Entry 1 moves up when entry 0 leaves, and a new abort fills the first free entry
+  assign abort_slot = abort_take ? abort_valid_q[1] : abort_valid_q[0];
+
+  always_comb begin
+    abort_valid_next = abort_take ? {1'b0, abort_valid_q[1]} : abort_valid_q;
+    if (abort_push) begin
+      abort_valid_next[abort_slot] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_valid_q <= 1'b0;
-    end else if (cplq_abort_valid && !abort_valid_q) begin
-      abort_valid_q <= 1'b1;
-    end else if (abort_take) begin
-      abort_valid_q <= 1'b0;
+      abort_valid_q <= 2'b00;
+      abort_ready_q <= 1'b0;
+    end else begin
+      abort_valid_q <= abort_valid_next;
+      abort_ready_q <= !abort_valid_next[1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cplq_abort_valid && !abort_valid_q) begin
-      abort_rec_q      <= cplq_abort_rec;
-      abort_orphan_q   <= cplq_abort_orphan || err_atm_req_down;
-      abort_far_down_q <= err_atm_cpl_down;
-      abort_counted_q  <= cplq_abort_counted;
+    if (abort_push && !abort_slot) begin
+      abort_rec_q[0]      <= cplq_abort_rec;
+      abort_orphan_q[0]   <= cplq_abort_orphan || err_atm_req_down;
+      abort_far_down_q[0] <= err_atm_cpl_down;
+      abort_counted_q[0]  <= cplq_abort_counted;
+    end else if (abort_take) begin
+      abort_rec_q[0]      <= abort_rec_q[1];
+      abort_orphan_q[0]   <= abort_orphan_q[1] || err_atm_req_down;
+      abort_far_down_q[0] <= abort_far_down_q[1] || err_atm_cpl_down;
+      abort_counted_q[0]  <= abort_counted_q[1];
     end else begin
-      abort_orphan_q   <= abort_orphan_q || err_atm_req_down;
-      abort_far_down_q <= abort_far_down_q || err_atm_cpl_down;
+      abort_orphan_q[0]   <= abort_orphan_q[0] || err_atm_req_down;
+      abort_far_down_q[0] <= abort_far_down_q[0] || err_atm_cpl_down;
+    end
+
+    if (abort_push && abort_slot) begin
+      abort_rec_q[1]      <= cplq_abort_rec;
+      abort_orphan_q[1]   <= cplq_abort_orphan || err_atm_req_down;
+      abort_far_down_q[1] <= err_atm_cpl_down;
+      abort_counted_q[1]  <= cplq_abort_counted;
+    end else begin
+      abort_orphan_q[1]   <= abort_orphan_q[1] || err_atm_req_down;
+      abort_far_down_q[1] <= abort_far_down_q[1] || err_atm_cpl_down;
     end
   end
 
-  // A timeout waits until it can be logged. The log leaves from flops a cycle later, so a
-  // second timeout does not leave in that cycle, and the log count never passes its limit.
+  // A timeout waits until it can be logged. The log leaves from flops a cycle later, so the
+  // tracker's flag toward us keeps room for one more log than it has counted.
   logic head_log;
   logic abort_log;
   logic lane_log;
@@ -436,11 +468,11 @@ module edy_atomic_cplq
   logic log_q;
   logic lane_orphan;
 
-  assign log_free    = trk_atm_log_ok && !log_q;
+  assign log_free    = trk_atm_log_ok;
   assign lane_orphan = orphan_q[lane_slot_q] || err_atm_req_down;
   assign head_log    = head_valid && head_expired && !head_far_down && !head_orphan &&
                        !head_answered_q && !err_atm_req_down;
-  assign abort_log   = !abort_orphan_q && !abort_far_down_q && !err_atm_req_down;
+  assign abort_log   = !abort_orphan_q[0] && !abort_far_down_q[0] && !err_atm_req_down;
   assign lane_log    = !lane_orphan && !far_down_q[lane_slot_q];
   assign head_go = head_valid && (!head_q.wait_sent || sent_ok_q || head_far_down ||
                                   head_expired || head_answered_q) && (!head_log || log_free);
@@ -471,10 +503,10 @@ module edy_atomic_cplq
   assign out_drop   = out_orphan_q || err_atm_req_down;
   assign out_leave  = out_valid_q && (out_drop || rw_atm_cpl_ready);
   assign out_take   = !out_valid_q || out_leave;
-  assign abort_take = abort_valid_q && out_take && (!abort_log || log_free);
-  assign lane_take  = lane_word_valid_q && !lane_cancel && !abort_valid_q && out_take &&
+  assign abort_take = abort_valid_q[0] && out_take && (!abort_log || log_free);
+  assign lane_take  = lane_word_valid_q && !lane_cancel && !abort_valid_q[0] && out_take &&
                       (!lane_log || log_free);
-  assign head_pop   = head_go && !abort_valid_q && !lane_word_valid_q && !lane_port && out_take;
+  assign head_pop   = head_go && !abort_valid_q[0] && !lane_word_valid_q && !lane_port && out_take;
   assign abort_now  = head_far_down || head_expired;
 
   logic                 out_send_q;
@@ -496,15 +528,15 @@ module edy_atomic_cplq
       done_win_q <= out_win_q;
       if (abort_take || lane_take) begin
         out_valid_q    <= 1'b1;
-        out_send_q     <= abort_take ? !(abort_orphan_q || err_atm_req_down) : !lane_orphan;
-        out_q.rec      <= abort_take ? abort_rec_q : lane_rec_q;
+        out_send_q     <= abort_take ? !(abort_orphan_q[0] || err_atm_req_down) : !lane_orphan;
+        out_q.rec      <= abort_take ? abort_rec_q[0] : lane_rec_q;
         out_q.status   <= CPL_CA;
         out_q.no_stamp <= 1'b1;
         out_q.poisoned <= 1'b0;
         out_q.data     <= '0;
-        out_orphan_q   <= abort_take ? (abort_orphan_q || err_atm_req_down) : lane_orphan;
-        out_win_q      <= abort_take ? abort_rec_q.win : lane_rec_q.win;
-        out_counted_q  <= abort_take ? abort_counted_q : lane_counted_q;
+        out_orphan_q   <= abort_take ? (abort_orphan_q[0] || err_atm_req_down) : lane_orphan;
+        out_win_q      <= abort_take ? abort_rec_q[0].win : lane_rec_q.win;
+        out_counted_q  <= abort_take ? abort_counted_q[0] : lane_counted_q;
       end else if (head_pop) begin
         // A head answered through the lane only makes way
         out_valid_q    <= 1'b1;
@@ -534,6 +566,6 @@ module edy_atomic_cplq
   assign atm_rw_cpl       = out_q;
   assign atm_trk_done     = done_q;
   assign atm_trk_done_win = done_win_q;
-  assign cplq_idle        = (count_q == '0) && !out_valid_q && !abort_valid_q;
+  assign cplq_idle        = (count_q == '0) && !out_valid_q && (abort_valid_q == '0);
 
 endmodule

@@ -29,6 +29,11 @@ module edy_np_log
   localparam int unsigned N_SOURCE = 3;
   localparam int unsigned PENDING_W = 16;
   localparam logic [PENDING_W-1:0] PENDING_MAX = '1;
+  // The engine's log leaves a flop a cycle after its timeout, so one more of its logs can be
+  // on its way when it reads its flag. Its count is full a step early.
+  localparam logic [N_SOURCE-1:0][PENDING_W-1:0] SOURCE_MAX = {
+      PENDING_MAX - 1'b1, PENDING_MAX, PENDING_MAX
+  };
 
   logic     [N_SOURCE-1:0][PENDING_W-1:0] pending_q;
   logic     [N_SOURCE-1:0]                log_new;
@@ -36,16 +41,18 @@ module edy_np_log
 
   logic [N_SOURCE-1:0][PENDING_W-1:0] pending_up;
   logic [N_SOURCE-1:0][PENDING_W-1:0] pending_down;
-  logic [N_SOURCE-1:0]                pending_max;
-  logic [N_SOURCE-1:0]                pending_below_max;
+  logic [N_SOURCE-1:0]                full_up;
+  logic [N_SOURCE-1:0]                full_down;
+  logic [N_SOURCE-1:0]                full_same;
   logic [N_SOURCE-1:0]                full_q;
 
   always_comb begin
     for (int k = 0; k < N_SOURCE; k++) begin
       pending_up[k]        = pending_q[k] + 1'b1;
       pending_down[k]      = pending_q[k] - 1'b1;
-      pending_max[k]       = (pending_q[k] == PENDING_MAX);
-      pending_below_max[k] = (pending_q[k] == PENDING_MAX - 1'b1);
+      full_up[k]           = (pending_q[k] >= SOURCE_MAX[k] - 1'b1);
+      full_down[k]         = (pending_q[k] > SOURCE_MAX[k]);
+      full_same[k]         = (pending_q[k] >= SOURCE_MAX[k]);
     end
   end
 
@@ -89,15 +96,15 @@ module edy_np_log
         case ({taken, log_new[k]})
           2'b10: begin
             pending_q[k] <= pending_down[k];
-            full_q[k]    <= 1'b0;
+            full_q[k]    <= full_down[k];
           end
           2'b01: begin
             pending_q[k] <= pending_up[k];
-            full_q[k]    <= pending_below_max[k];
+            full_q[k]    <= full_up[k];
           end
           default: begin
             pending_q[k] <= pending_q[k];
-            full_q[k]    <= pending_max[k];
+            full_q[k]    <= full_same[k];
           end
         endcase
       end

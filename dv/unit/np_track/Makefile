@@ -1,11 +1,12 @@
-# Read path unit tests on Verilator: default tag count, both ends of the range.
+# Read path unit tests on Verilator: default tag count, both ends of the range, and the
+# atomic tests at the largest lock table.
 # timeout64 waits for two age ticks at the longest timeout, some nine million cycles,
 # and is left out of the default run because it takes over ten minutes.
 
 REPO := $(abspath ../../..)
 include $(REPO)/tools/tools.mk
 BUILD_DIR ?= $(REPO)/build/unit/np_track
-CONFIGS ?= tags256 tags32 tags512
+CONFIGS ?= tags256 tags32 tags512 locks64
 QUAR_LOG2 ?= 14
 
 TESTS_common := test_reads_basic test_row_pop_as_ready test_full_table_far_down test_staging_worst_order \
@@ -32,6 +33,8 @@ TESTS_timeout64 := test_timeout_64ms
 TESTS_atomics := test_atomic_ops test_atomic_hot_line test_atomic_errors test_atomic_timeout \
   test_atomic_far_down test_containment_full_tables
 TESTS_tags512 := $(TESTS_common) test_flush_512_tags_in_400_cycles test_far_down_mixed_paths
+TESTS_locks64 := $(TESTS_atomics) test_engine_ends_pass_tracker_ends \
+  test_atomic_timeouts_together_in_engine test_atomic_timeouts_together_in_queue
 
 JOBS ?= 3
 
@@ -46,11 +49,14 @@ TAGS_tags32 := 32
 TAGS_tags512 := 512
 TAGS_timeout64 := 256
 TAGS_atomics := 256
+TAGS_locks64 := 256
+LOCKS_locks64 := 64
 
 # An old results file would let the simulator's makefile skip the run, so it goes first
 $(CONFIGS) timeout64 atomics:
 	rm -f $(BUILD_DIR)/$@/results.xml
-	$(MAKE) -f $(CURDIR)/cocotb.mk NP_TAGS=$(TAGS_$@) QUAR_LOG2=$(QUAR_LOG2) NP_TESTS='$(TESTS_$@)' \
+	$(MAKE) -f $(CURDIR)/cocotb.mk NP_TAGS=$(TAGS_$@) NP_LOCKS=$(LOCKS_$@) QUAR_LOG2=$(QUAR_LOG2) \
+	  NP_TESTS='$(TESTS_$@)' \
 	  SIM_BUILD=$(BUILD_DIR)/$@ COCOTB_RESULTS_FILE=$(BUILD_DIR)/$@/results.xml
 	python3 $(CURDIR)/check_results.py $(BUILD_DIR)/$@/results.xml
 

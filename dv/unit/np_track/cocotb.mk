@@ -13,7 +13,7 @@ VERILOG_SOURCES := $(addprefix $(REPO)/,rtl/common/edy_ram_pkg.sv rtl/common/edy
   rtl/common/edy_atomic_alu.sv \
   $(shell cat $(REPO)/rtl/np/np_chk.f))
 COMPILE_ARGS += --assert -Wno-fatal -DEDY_RAM_BEHAVIOURAL -GN_TAG=$(NP_TAGS) -GQUAR_LOG2=$(QUAR_LOG2) \
-  --x-assign unique --x-initial unique
+  --x-assign unique --x-initial unique $(if $(NP_LOCKS),-GN_LOCK=$(NP_LOCKS))
 # Flops and RAMs start from random values
 START_SEED ?= 1
 PLUSARGS += +verilator+rand+reset+2 +verilator+seed+$(START_SEED)

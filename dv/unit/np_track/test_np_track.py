@@ -1396,6 +1396,97 @@ async def test_engine_ends_pass_tracker_ends(dut):
     bench.finish()
 
 
+def timeout_bound(timeout_us, entered):
+    """Latest cycle at which the rewriter may hand over the Completer Abort of a request that
+    entered the crossing queue at cycle entered. At the ports the bound is nine eighths of the
+    period plus 64 cycles after the last dword, with 533 cycles to the microsecond. A request
+    enters the queue up to 8 cycles after its last dword, and the completion takes 5 cycles
+    from the rewriter to the port, so the path has 51 of those 64 cycles."""
+    return entered + timeout_us * US * 9 // 8 + 64 - 8 - 5
+
+
+def late_ends(bench, entered):
+    """Ends taken in cycle order, each with how far past its bound plus its place it came. The
+    k-th request to end may start its Completer Abort up to k cycles past its bound."""
+    ends = sorted((bench.atomic(ident)["cycle"], ident) for ident in entered)
+    return [(cycle - timeout_bound(bench.timeout_us, entered[ident]) - place, ident)
+            for place, (cycle, ident) in enumerate(ends, start=1)]
+
+
+async def atomics_expiring_together(dut, seed, numbered):
+    """One emulated atomic on every lock entry, FetchAdds, Swaps and CASes that hit, on lines of
+    their own, entering the crossing queue two per cycle at a 2 us timeout, so that all of them
+    expire at one age tick. The far host answers every read 4 to 8 cycles after it leaves, and the
+    far egress takes no write until every read has left. With numbered false it takes none at
+    all, so the atomics time out in the engine's entries and stages. With numbered true it then
+    takes every write but reports none sent, so they time out in the completion queue. The burst
+    starts 1, 50 and 100 cycles after a tick. Every atomic must end with Completer Abort, the
+    k-th of them to end at most k cycles past its bound."""
+    bench = AtomicBench(dut, seed=seed, n_tag=N_TAG)
+    bench.timeout_us = 2
+    bench.age_limit = AGE_EXPIRED
+    await bench.reset()
+    n_lock = len(dut.u_atm.busy)
+    bench.far_policy = lambda piece: [(delay + bench.rng.randint(3, 7), tlp)
+                                      for delay, tlp in bench.far_execute(piece)]
+    bench.write_delay = (100 * US, 100 * US)
+    kinds = ((KIND_FETCHADD, 8), (KIND_SWAP, 4), (KIND_CAS, 8))
+    errors = []
+    for offset in (1, 50, 100):
+        bench.atm_post_ready = False
+        assert await bench.run_until(lambda: int(dut.trk_oq_age_tick.value), 2 * US), "no age tick"
+        await bench.run(offset)
+        base = 0x5_0000_0000 + 0x100_0000 * offset
+        numbered_before = bench.post_seq
+        pieces_before = len(bench.piece_log)
+        entered = {}
+        for index in range(n_lock):
+            kind, size = kinds[index % 3]
+            address = base + 0x40 * index + size * (index % (64 // size))
+            payload = atomic_payload(bench.rng, kind, size, bench.far_read(address, size))
+            entered[bench.add_atomic(address, kind, payload, False)] = bench.cycle + 1 + index // 2
+        assert await bench.run_until(lambda: len(bench.piece_log) - pieces_before == n_lock, US), \
+            "reads not sent"
+        bench.atm_post_ready = numbered
+        assert await bench.run_until(lambda: all(bench.atomics_done(i) for i in entered), 4 * US), \
+            "atomics did not end"
+        writes = bench.post_seq - numbered_before
+        late = late_ends(bench, entered)
+        worst, _ = max(late)
+        last_cycle, last = max((bench.atomic(ident)["cycle"], ident) for ident in entered)
+        dut._log.info("burst %d cycles after a tick: %d writes numbered, the last end %d cycles "
+                      "past its bound, the worst end %d cycles past its bound and place",
+                      offset, writes, last_cycle - timeout_bound(bench.timeout_us, entered[last]), worst)
+        for over, ident in late:
+            if over > 0:
+                errors.append(f"burst at {offset}: atomic {ident} ended {over} cycles past its "
+                              f"bound and place")
+        for ident in entered:
+            if bench.atomic(ident)["status"] != CPL_CA:
+                errors.append(f"burst at {offset}: atomic {ident} status {bench.atomic(ident)['status']}")
+        if writes != (n_lock if numbered else 0):
+            errors.append(f"burst at {offset}: {writes} writes numbered")
+        # The far egress sends the numbered writes, so the next burst's reads may pass them
+        bench.writes = type(bench.writes)((bench.cycle, seq, address, data)
+                                          for _, seq, address, data in bench.writes)
+        await bench.run(50)
+    assert not errors, "\n".join(errors[:20])
+    bench.finish()
+
+
+@np_test
+async def test_atomic_timeouts_together_in_engine(dut):
+    """Atomics whose writes the far egress refuses expire together in the engine."""
+    await atomics_expiring_together(dut, seed=151, numbered=False)
+
+
+@np_test
+async def test_atomic_timeouts_together_in_queue(dut):
+    """Atomics whose writes were numbered but never reported sent expire together in the
+    completion queue."""
+    await atomics_expiring_together(dut, seed=157, numbered=True)
+
+
 @np_test
 async def test_containment_full_tables(dut):
     """The far side drops with every tag taken, every lock entry held by an atomic the far host
