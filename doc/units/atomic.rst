@@ -192,16 +192,20 @@ egress has sent number 41.
 
 A slot can time out while the head ahead of it still waits for its write, because the
 writes are numbered in the order the results are ready, not the order the atomics arrived.
-The abort lane answers such a slot at once. It picks the lowest timed-out slot behind the
-head that is neither orphaned nor aborted by the far side's drop, and reads the slot's word
-from the RAM, or takes it from the even register if its partner has not come. The read goes
-out only while the head's word is held, and the head does not leave in that cycle, so no
-head read is owed then and the port's select comes from flops. The lane then sends a
-Completer Abort without data. The slot is marked answered and stays in the queue, so the
-order of the others is kept, and when it reaches the head it leaves without a completion.
-A slot that becomes the head while the lane works on it is left to the head, which answers
-it in the same way. The output stage takes the engine's aborts first, then the lane, then
-the head.
+The abort lane answers such a slot at once. It picks the lowest word that holds a timed-out
+slot behind the head, neither orphaned nor aborted by the far side's drop, and reads the word
+from the RAM, or takes its even slot from the even register if the partner has not come. The
+read goes out only while the head's word is held. The head does not leave in that cycle or in
+the next, when the word lands, so no head read is owed then, the port's select comes from
+flops, and a slot that lands is never the head. The word lands in the lane's answer register
+if that is empty after the cycle's answer, and is read again otherwise. The lane then sends a
+Completer Abort without data for each timed-out half of the word, one per cycle, and reads
+the next word meanwhile, so a run of timed-out slots is answered at one per cycle. A word with
+only one timed-out slot takes two cycles. Each slot is marked answered and stays in the queue,
+so the order of the others is kept, and when it reaches the head it leaves without a
+completion. The head does not leave while the lane holds an answer. A slot that becomes the
+head before its word lands is left to the head, which answers it in the same way. The output
+stage takes the engine's aborts first, then the lane, then the head.
 
 For example, FetchAdd X reads its line slowly and FetchAdd Y, sent 250 cycles later to another
 line, is answered at once. Y's write is numbered first and Y is the head. If the far egress
@@ -393,7 +397,11 @@ bound.
        in bursts sent 1, 50 and 100 cycles after an age tick
    * - ``test_atomic_timeouts_together_in_queue``
      - the far egress takes every write once all reads have left but reports none sent, so
-       all 64 time out in the completion queue, with the same bursts The build
+       all 64 time out in the completion queue, with the same bursts
+   * - ``test_atomic_timeouts_together_behind_waiting_head``
+     - 63 atomics sent right after an age tick and one right after the next, whose read is
+       answered at once while the others wait 200 cycles, so its write heads the queue and
+       the 63 time out together behind it and are answered by the abort lane The build
 ``make -C dv/unit/lock atomic`` runs the request path with 32 tags and 64 lock entries, so
 both RAMs are macros. Two of its tests aim at the RAM ports. Each counts the cycles in which a
 collision happened and fails if there was none, and checks every old value and the far
@@ -523,8 +531,16 @@ Results
        cycles past their bound plus their place.
    * - atomics that time out together in the completion queue, 64 entries
        (``test_atomic_timeouts_together_in_queue``)
-     - pass, the 64th to end 47 cycles past its bound and every atomic at least 17 cycles
-       before its bound plus its place, the same as before the change of the exit
+     - pass. The 64th to end starts 19 cycles past its bound, and every atomic at least 45
+       cycles before its bound plus its place.
+   * - the same test on the lane that answered one slot per read
+     - passes, the 64th 47 cycles past its bound and every atomic at least 17 cycles inside
+   * - atomics that time out together behind a waiting head, 64 entries
+       (``test_atomic_timeouts_together_behind_waiting_head``)
+     - pass, every atomic at least 45 cycles before its bound plus its place
+   * - the same test on the lane that answered one slot per read
+     - fails, from the 20th atomic to end on, the worst 137 cycles past its bound plus its
+       place, and ``a_completion_in_time`` stops the run when it is left in
    * - synthesis of ``edy_atomic`` alone, 32 entries, slow corner, worst slack with ideal
        clocks before repair (``make synth SYNTH_TOP=edy_atomic``), every port at the
        controllers' delay of 563 ps

@@ -139,7 +139,7 @@ module edy_atomic_cplq
   logic [DEPTH-1:0] used_q;
   logic [DEPTH-1:0] answered_q;
   logic             lane_take;
-  logic [PTR_W-1:0] lane_slot_q;
+  logic [PTR_W-1:0] lane_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,7 +150,7 @@ module edy_atomic_cplq
         if (head_pop && read_ptr_q == PTR_W'(e)) begin
           used_q[e] <= 1'b0;
         end
-        if (lane_take && lane_slot_q == PTR_W'(e)) begin
+        if (lane_take && lane_slot == PTR_W'(e)) begin
           answered_q[e] <= 1'b1;
         end
         if (cplq_push && write_ptr_q == PTR_W'(e)) begin
@@ -230,71 +230,107 @@ module edy_atomic_cplq
   assign fetch_owed = !fetch_q && (count_left != '0) && !held_next[read_ptr_after[0]];
   assign fetch      = fetch_owed && !pair_write;
 
-  // Abort lane. It picks a timed-out slot behind the head that still owes a completion and
-  // reads its word while the head's word is held, holding the head back for that cycle, so
-  // no head read can be owed and the port is picked from flops. An even slot whose partner
-  // has not come yet is only in even_q. The lane gives up a slot that becomes the head.
-  logic [DEPTH-1:0] lane_late;
-  logic             lane_any;
-  logic [PTR_W-1:0] lane_pick;
-  logic             lane_busy_q;
-  logic             lane_wants;
-  logic             lane_port;
-  logic             lane_read;
-  logic             lane_read_q;
-  logic             lane_word_valid_q;
-  np_record_t       lane_rec_q;
-  logic             lane_counted_q;
-  logic             lane_cancel;
-  logic             lane_in_even;
+  // Abort lane. It picks a word with a timed-out slot behind the head that still owes a
+  // completion and reads it while the head's word is held, holding the head back for that
+  // cycle, so no head read can be owed and the port is picked from flops. Both halves of the
+  // word are answered from the answer register, one per cycle, while the next word is read,
+  // so a run of timed-out slots is answered at one per cycle. An even slot whose partner has
+  // not come yet is only in even_q. A slot that becomes the head before its word lands is
+  // left to the head.
+  localparam int unsigned WORD_W = PTR_W - 1;
 
+  logic [  DEPTH-1:0] lane_late;
+  logic [DEPTH/2-1:0] lane_word_late;
+  logic               lane_any;
+  logic [ WORD_W-1:0] lane_pick;
+  logic               lane_busy_q;
+  logic [ WORD_W-1:0] lane_word_q;
+  logic               lane_port;
+  logic               lane_read;
+  logic               lane_read_q;
+  logic               lane_in_even;
+  logic               lane_from_even;
+  logic               lane_land;
+  logic               lane_load;
+  logic [        1:0] lane_land_mask;
+  logic [        1:0] lane_valid_q;
+  logic [        1:0] lane_valid_left;
+  logic [ WORD_W-1:0] lane_answer_q;
+  np_record_t [1:0]   lane_rec_q;
+  logic [        1:0] lane_counted_q;
+  logic               lane_half;
+
+  // The word being loaded and the halves waiting in the answer register are not picked again
   always_comb begin
     lane_any  = 1'b0;
     lane_pick = '0;
-    for (int e = DEPTH - 1; e >= 0; e--) begin
+    for (int e = 0; e < DEPTH; e++) begin
       lane_late[e] = used_q[e] && !answered_q[e] && (age_q[e] >= AGE_EXPIRED) && !orphan_q[e] &&
                      !far_down_q[e] && (read_ptr_q != PTR_W'(e));
-      if (lane_late[e]) begin
+    end
+    for (int w = DEPTH / 2 - 1; w >= 0; w--) begin
+      logic answering;
+      answering = (lane_answer_q == WORD_W'(w));
+      lane_word_late[w] = ((lane_late[2*w] && !(answering && lane_valid_q[0])) ||
+                           (lane_late[2*w+1] && !(answering && lane_valid_q[1]))) &&
+                          !(lane_busy_q && lane_word_q == WORD_W'(w));
+      if (lane_word_late[w]) begin
         lane_any  = 1'b1;
-        lane_pick = PTR_W'(e);
+        lane_pick = WORD_W'(w);
       end
     end
   end
 
-  assign lane_cancel  = lane_busy_q && (lane_slot_q == read_ptr_q);
-  assign lane_in_even = !lane_slot_q[0] && (write_ptr_q == lane_slot_q + 1'b1);
-  assign lane_wants   = lane_busy_q && !lane_cancel && !lane_word_valid_q && !lane_read_q &&
-                        !lane_in_even;
-  assign lane_port    = lane_wants && held_q[read_ptr_q[0]];
-  assign lane_read    = lane_port && !pair_write;
+  assign lane_in_even   = (write_ptr_q == {lane_word_q, 1'b1});
+  assign lane_from_even = lane_busy_q && !lane_read_q && lane_in_even;
+  assign lane_port      = lane_busy_q && !lane_read_q && !lane_in_even && held_q[read_ptr_q[0]];
+  assign lane_read      = lane_port && !pair_write;
+
+  // A word lands in the answer register if that is empty after this cycle's answer, and is
+  // otherwise read again. A half answered in this cycle is not loaded again, and the head
+  // does not move while a word lands, so a landed slot is never the head.
+  assign lane_half       = !lane_valid_q[0];
+  assign lane_slot       = {lane_answer_q, lane_half};
+  assign lane_valid_left = lane_take ? (lane_valid_q & ~(2'b01 << lane_half)) : lane_valid_q;
+  assign lane_land       = lane_read_q || lane_from_even;
+  assign lane_load       = lane_land && (lane_valid_left == '0);
+  always_comb begin
+    logic again;
+    again = (lane_answer_q == lane_word_q);
+    lane_land_mask[0] = lane_late[{lane_word_q, 1'b0}] && !(again && lane_valid_q[0]);
+    lane_land_mask[1] = lane_late[{lane_word_q, 1'b1}] && !(again && lane_valid_q[1]) &&
+                        !lane_from_even;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_busy_q       <= 1'b0;
-      lane_slot_q       <= '0;
-      lane_read_q       <= 1'b0;
-      lane_word_valid_q <= 1'b0;
+      lane_busy_q   <= 1'b0;
+      lane_word_q   <= '0;
+      lane_read_q   <= 1'b0;
+      lane_valid_q  <= '0;
+      lane_answer_q <= '0;
     end else begin
-      lane_read_q <= lane_read;
-      if (lane_cancel || lane_take) begin
-        lane_busy_q       <= 1'b0;
-        lane_word_valid_q <= 1'b0;
-      end else if (!lane_busy_q) begin
+      lane_read_q  <= lane_read;
+      lane_valid_q <= lane_load ? lane_land_mask : lane_valid_left;
+      if (lane_load) begin
+        lane_answer_q <= lane_word_q;
+      end
+      if (!lane_busy_q || lane_load) begin
         lane_busy_q <= lane_any;
-        lane_slot_q <= lane_pick;
-      end else if (lane_read_q || (!lane_word_valid_q && lane_in_even)) begin
-        lane_word_valid_q <= 1'b1;
+        lane_word_q <= lane_pick;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lane_read_q) begin
-      lane_rec_q     <= ram_rdata[lane_slot_q[0]].rec;
-      lane_counted_q <= ram_rdata[lane_slot_q[0]].counted;
-    end else if (!lane_word_valid_q && lane_in_even) begin
-      lane_rec_q     <= even_q.rec;
-      lane_counted_q <= even_q.counted;
+    if (lane_load && lane_read_q) begin
+      lane_rec_q[0]     <= ram_rdata[0].rec;
+      lane_rec_q[1]     <= ram_rdata[1].rec;
+      lane_counted_q[0] <= ram_rdata[0].counted;
+      lane_counted_q[1] <= ram_rdata[1].counted;
+    end else if (lane_load) begin
+      lane_rec_q[0]     <= even_q.rec;
+      lane_counted_q[0] <= even_q.counted;
     end
   end
 
@@ -306,7 +342,7 @@ module edy_atomic_cplq
       .ram_en   (pair_write || fetch || lane_port),
       .ram_we   (pair_write),
       .ram_addr (pair_write ? write_ptr_q[PTR_W-1:1] :
-                 (lane_port ? lane_slot_q[PTR_W-1:1] : read_ptr_after[PTR_W-1:1])),
+                 (lane_port ? lane_word_q : read_ptr_after[PTR_W-1:1])),
       .ram_wdata({push_word, even_q}),
       .ram_rdata(ram_rdata)
   );
@@ -469,11 +505,11 @@ module edy_atomic_cplq
   logic lane_orphan;
 
   assign log_free    = trk_atm_log_ok;
-  assign lane_orphan = orphan_q[lane_slot_q] || err_atm_req_down;
+  assign lane_orphan = orphan_q[lane_slot] || err_atm_req_down;
   assign head_log    = head_valid && head_expired && !head_far_down && !head_orphan &&
                        !head_answered_q && !err_atm_req_down;
   assign abort_log   = !abort_orphan_q[0] && !abort_far_down_q[0] && !err_atm_req_down;
-  assign lane_log    = !lane_orphan && !far_down_q[lane_slot_q];
+  assign lane_log    = !lane_orphan && !far_down_q[lane_slot];
   assign head_go = head_valid && (!head_q.wait_sent || sent_ok_q || head_far_down ||
                                   head_expired || head_answered_q) && (!head_log || log_free);
 
@@ -504,9 +540,10 @@ module edy_atomic_cplq
   assign out_leave  = out_valid_q && (out_drop || rw_atm_cpl_ready);
   assign out_take   = !out_valid_q || out_leave;
   assign abort_take = abort_valid_q[0] && out_take && (!abort_log || log_free);
-  assign lane_take  = lane_word_valid_q && !lane_cancel && !abort_valid_q[0] && out_take &&
+  assign lane_take  = (lane_valid_q != '0) && !abort_valid_q[0] && out_take &&
                       (!lane_log || log_free);
-  assign head_pop   = head_go && !abort_valid_q[0] && !lane_word_valid_q && !lane_port && out_take;
+  assign head_pop   = head_go && !abort_valid_q[0] && (lane_valid_q == '0) && !lane_port &&
+                      !lane_land && out_take;
   assign abort_now  = head_far_down || head_expired;
 
   logic                 out_send_q;
@@ -529,14 +566,14 @@ module edy_atomic_cplq
       if (abort_take || lane_take) begin
         out_valid_q    <= 1'b1;
         out_send_q     <= abort_take ? !(abort_orphan_q[0] || err_atm_req_down) : !lane_orphan;
-        out_q.rec      <= abort_take ? abort_rec_q[0] : lane_rec_q;
+        out_q.rec      <= abort_take ? abort_rec_q[0] : lane_rec_q[lane_half];
         out_q.status   <= CPL_CA;
         out_q.no_stamp <= 1'b1;
         out_q.poisoned <= 1'b0;
         out_q.data     <= '0;
         out_orphan_q   <= abort_take ? (abort_orphan_q[0] || err_atm_req_down) : lane_orphan;
-        out_win_q      <= abort_take ? abort_rec_q[0].win : lane_rec_q.win;
-        out_counted_q  <= abort_take ? abort_counted_q[0] : lane_counted_q;
+        out_win_q      <= abort_take ? abort_rec_q[0].win : lane_rec_q[lane_half].win;
+        out_counted_q  <= abort_take ? abort_counted_q[0] : lane_counted_q[lane_half];
       end else if (head_pop) begin
         // A head answered through the lane only makes way
         out_valid_q    <= 1'b1;

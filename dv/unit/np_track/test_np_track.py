@@ -1488,6 +1488,57 @@ async def test_atomic_timeouts_together_in_queue(dut):
 
 
 @np_test
+async def test_atomic_timeouts_together_behind_waiting_head(dut):
+    """Atomics on all lock entries but one enter right after an age tick, and the last one right
+    after the next tick. The far host answers the last one's read at once and the others' 200
+    cycles later, so the last one's write is numbered first and heads the completion queue. No
+    write is reported sent. The others expire together one tick before the head, so the abort
+    lane answers them behind it, the k-th to end at most k cycles past its bound."""
+    bench = AtomicBench(dut, seed=163, n_tag=N_TAG)
+    bench.timeout_us = 2
+    bench.age_limit = AGE_EXPIRED
+    await bench.reset()
+    n_lock = len(dut.u_atm.busy)
+    base = 0x5_8000_0000
+    last_line = base + 0x40 * (n_lock - 1)
+
+    def policy(piece):
+        wait = 0 if piece["addr"] >= last_line else 200
+        return [(delay + wait + bench.rng.randint(3, 7), tlp) for delay, tlp in bench.far_execute(piece)]
+
+    bench.far_policy = policy
+    bench.write_delay = (100 * US, 100 * US)
+    bench.atm_post_ready = False
+    kinds = ((KIND_FETCHADD, 8), (KIND_SWAP, 4), (KIND_CAS, 8))
+    entered = {}
+    for group in (range(n_lock - 1), range(n_lock - 1, n_lock)):
+        assert await bench.run_until(lambda: int(dut.trk_oq_age_tick.value), 2 * US), "no age tick"
+        await bench.run(1)
+        for order, index in enumerate(group):
+            kind, size = kinds[index % 3]
+            address = base + 0x40 * index + size * (index % (64 // size))
+            payload = atomic_payload(bench.rng, kind, size, bench.far_read(address, size))
+            entered[bench.add_atomic(address, kind, payload, False)] = bench.cycle + 1 + order // 2
+        await bench.step()
+    assert await bench.run_until(lambda: len(bench.piece_log) == n_lock, US), "reads not sent"
+    bench.atm_post_ready = True
+    assert await bench.run_until(lambda: bench.post_seq == n_lock, US), "writes not numbered"
+    first_write = bench.writes[0][2]
+    assert first_write >= last_line, f"the first write went to {first_write:#x}"
+    assert await bench.run_until(lambda: all(bench.atomics_done(i) for i in entered), 4 * US), \
+        "atomics did not end"
+    late = late_ends(bench, entered)
+    worst, _ = max(late)
+    dut._log.info("the worst end %d cycles past its bound and place", worst)
+    errors = [f"atomic {ident} ended {over} cycles past its bound and place"
+              for over, ident in late if over > 0]
+    errors += [f"atomic {ident} status {bench.atomic(ident)['status']}"
+               for ident in entered if bench.atomic(ident)["status"] != CPL_CA]
+    assert not errors, "\n".join(errors[:20])
+    bench.finish()
+
+
+@np_test
 async def test_containment_full_tables(dut):
     """The far side drops with every tag taken, every lock entry held by an atomic the far host
     never answers, and the side queue full of requests parked behind them: everything is answered
