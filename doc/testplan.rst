@@ -609,4 +609,5 @@ Unit testbenches
      - the header against the RTL packages
    * - tracker and completion rewriter
      - ``dv/unit/np_track``
-     - ``tags256``, ``tags32`` and ``tags512``; ``timeout64`` runs outside CI
+     - ``tags256``, ``tags32``, ``tags512`` and ``locks64`` (the atomic tests at 64 lock
+       entries); ``timeout64`` runs outside CI

@@ -149,8 +149,11 @@ Completer Abort, so it never waits for the stage ahead of it. An entry that time
 holds its old value is read from the entry RAM into the late register in a cycle when the ALU
 does not read, and leaves through the same exit, because the stages may be full of atomics
 that wait for the egress. The exit takes one atomic per cycle, in the order result, sum, ALU
-and late register, shares the lock release with the write (the write goes first), and hands the
-atomic's record to the completion queue, which answers it without a slot.
+and late register, and hands the atomic's record to the completion queue, which answers it
+without a slot. It waits for nothing but the queue's ready, because it does not use the lock
+release. It marks the atomic's entry instead, and the release follows in a later cycle in which
+no write is numbered, as for a read that ended. An atomic that writes nothing (a failed CAS or
+poisoned data) and has timed out in the result stage also takes the exit.
 
 Atomics that time out together must leave at one per cycle, because the specification lets
 the n-th of them end only n cycles late. Every step of the exit therefore takes a new atomic in
@@ -174,7 +177,7 @@ which passes through the engine as a wire. The engine releases the lock entry on
 ``rel_lck_valid[1]`` one cycle later, from a flop. The release only has to come after the
 numbering, because the next atomic of the line is stamped when its read issues, so the later
 release costs that atomic a cycle and changes no order. A failed CAS and poisoned read data
-write nothing and release in the same way.
+write nothing and release in the same way, unless they have timed out.
 
 After the release the atomic waits in the completion queue (``edy_atomic_cplq``), which
 holds one entry per lock entry. Its order is the order of the write numbers, which is the
@@ -544,8 +547,11 @@ Results
    * - synthesis of ``edy_atomic`` alone, 32 entries, slow corner, worst slack with ideal
        clocks before repair (``make synth SYNTH_TOP=edy_atomic``), every port at the
        controllers' delay of 563 ps
-     - +70 ps, no negative slack (27,900 cells, 8,271 flops, four 64 by 256 macros), -43 ps by
-       the layout estimate
+     - -59.7 ps (29,652 cells, 8,605 flops, four 64 by 256 macros), -41 ps by the layout
+       estimate
+   * - the same on the engine whose exit fed one abort register and shared the lock release
+       with the write
+     - -27.3 ps (29,110 cells, 8,465 flops), -43 ps by the layout estimate
    * - the same before the changes of this section (sum stage, registered outputs, paired
        completion queue)
      - -6 ps, total -0.01 ns (24,500 cells, 6,850 flops, three macros), +2 ps by the layout
@@ -553,7 +559,9 @@ Results
 
 By the layout estimate the latest path runs from ``oq_atm_seq`` to ``atm_tx_post_hdr``, where
 the write's number passes through between two ports that this run times as controller ports.
-With ideal clocks the worst path ends at the read toward the tracker. The engine's
+With ideal clocks the worst path runs from the late register's read index through the
+pickers into the entries' state flops, through nets of over 100 loads that repair buffers, and
+the layout estimate, which counts those buffers, meets it. The engine's
 outputs leave flops except the write's number and requester ID, which pass through as
 wires, and ``atm_oq_seq_take`` and the write valid, which gate flops with the egress's ready
 and the far side's down input. The old worst path, from the read's row into the old-value

@@ -284,7 +284,7 @@ module edy_atomic
         late_idx = LOCK_SEL_W'(e);
       end
       if (rel_pending_q[e]) begin
-        pending_release = !write_fire && !exit_fire;
+        pending_release = !write_fire;
         pending_idx = LOCK_SEL_W'(e);
       end
     end
@@ -346,7 +346,7 @@ module edy_atomic
           state_q[e]    <= ATM_DATA;
           poisoned_q[e] <= data_poisoned_q;
         end
-        if (trk_atm_end[e]) begin
+        if (trk_atm_end[e] || (exit_fire && exit_idx == index)) begin
           rel_pending_q[e] <= 1'b1;
         end
         if ((compute_load && compute_fetch_idx_q == index) ||
@@ -354,10 +354,9 @@ module edy_atomic
           state_q[e] <= ATM_BUSY;
         end
 
-        // The lock entry goes back with the write numbered, when the atomic is aborted, or
-        // when the read ended
-        if ((write_fire && write_idx == index) || (exit_fire && exit_idx == index) ||
-            (pending_release && pending_idx == index)) begin
+        // The lock entry goes back with the write numbered, or later when the atomic was
+        // aborted or its read ended
+        if ((write_fire && write_idx == index) || (pending_release && pending_idx == index)) begin
           state_q[e]       <= ATM_IDLE;
           rel_pending_q[e] <= 1'b0;
         end
@@ -703,10 +702,12 @@ module edy_atomic
   end
 
   // Poisoned data and a failed CAS write nothing. Toward a side that is down nothing
-  // is sent, and the atomic ends with Completer Abort.
+  // is sent, and the atomic ends with Completer Abort. One that writes nothing and has
+  // timed out takes the abort exit instead of a slot.
   assign send_write = result_write_q && !err_atm_cpl_down;
   assign result_fire = result_valid_q &&
-                       (send_write ? (post_ready_q && tx_atm_post_ready) : !cplq_full);
+                       (send_write ? (post_ready_q && tx_atm_post_ready) :
+                                     (!cplq_full && result_q.age < AGE_EXPIRED));
   assign result_leave = result_fire || result_exit;
   assign write_fire = result_fire;
   assign write_idx = result_q.idx;
@@ -733,9 +734,9 @@ module edy_atomic
 
   assign atm_tx_post_row = result_row_q;
 
-  // Lock release: a numbered write first, then reads that ended. It leaves from a flop,
-  // a cycle after the write was numbered, which only makes the next atomic of the line
-  // start later.
+  // Lock release: a numbered write first, then atomics that were aborted and reads that
+  // ended. It leaves from a flop, a cycle after the write was numbered, which only makes
+  // the next atomic of the line start later.
   logic                  rel_valid_q;
   logic [LOCK_IDX_W-1:0] rel_idx_q;
 
@@ -744,11 +745,9 @@ module edy_atomic
       rel_valid_q <= 1'b0;
       rel_idx_q   <= '0;
     end else begin
-      rel_valid_q <= write_fire || exit_fire || pending_release;
+      rel_valid_q <= write_fire || pending_release;
       if (write_fire) begin
         rel_idx_q <= LOCK_IDX_W'(write_idx);
-      end else if (exit_fire) begin
-        rel_idx_q <= LOCK_IDX_W'(exit_idx);
       end else begin
         rel_idx_q <= LOCK_IDX_W'(pending_idx);
       end
@@ -808,8 +807,8 @@ module edy_atomic
   end
 
   // Abort exit: one timed-out atomic a cycle leaves the result stage, a stage or the late
-  // register with its Completer Abort, and writes nothing. It shares the lock release
-  // with the write, which goes first.
+  // register with its Completer Abort, and writes nothing. Its entry is released later,
+  // so that the exit waits for nothing but the completion queue.
   logic       exit_result;
   logic       exit_sum;
   logic       exit_alu;
@@ -822,7 +821,7 @@ module edy_atomic
   assign exit_sum    = sum_valid_q && (sum_q.age >= AGE_EXPIRED);
   assign exit_alu    = alu_valid_q && (alu_q.age >= AGE_EXPIRED);
   assign exit_any    = exit_result || exit_sum || exit_alu || late_valid_q;
-  assign exit_fire   = exit_any && cplq_abort_ready && !write_fire;
+  assign exit_fire   = exit_any && cplq_abort_ready;
   assign result_exit = exit_fire && exit_result;
   assign sum_exit    = exit_fire && !exit_result && exit_sum;
   assign alu_exit    = exit_fire && !exit_result && !exit_sum && exit_alu;

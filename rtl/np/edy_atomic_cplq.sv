@@ -106,26 +106,24 @@ module edy_atomic_cplq
   logic [DEPTH-1:0]            orphan_next;
   logic [DEPTH-1:0]            far_down_next;
 
+  // The push is decided late in the cycle, so its select comes after the tick's step
   always_comb begin
+    logic [AGE_W-1:0] push_age;
+    push_age = cplq_wdata.age;
+    if (age_tick && push_age < AGE_EXPIRED) begin
+      push_age = push_age + 1'b1;
+    end
     for (int e = 0; e < DEPTH; e++) begin
       logic [AGE_W-1:0] age;
-      logic             orphan;
-      logic             far_down;
-      if (cplq_push && write_ptr_q == PTR_W'(e)) begin
-        age      = cplq_wdata.age;
-        orphan   = cplq_wdata.orphan;
-        far_down = cplq_wdata.far_down;
-      end else begin
-        age      = age_q[e];
-        orphan   = orphan_q[e];
-        far_down = far_down_q[e];
-      end
+      logic             push_here;
+      age = age_q[e];
       if (age_tick && age < AGE_EXPIRED) begin
         age = age + 1'b1;
       end
-      age_next[e]      = age;
-      orphan_next[e]   = orphan || err_atm_req_down;
-      far_down_next[e] = far_down || err_atm_cpl_down;
+      push_here        = cplq_push && write_ptr_q == PTR_W'(e);
+      age_next[e]      = push_here ? push_age : age;
+      orphan_next[e]   = (push_here ? cplq_wdata.orphan : orphan_q[e]) || err_atm_req_down;
+      far_down_next[e] = (push_here ? cplq_wdata.far_down : far_down_q[e]) || err_atm_cpl_down;
     end
   end
 
