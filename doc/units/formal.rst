@@ -506,14 +506,13 @@ for the steps within its depth, counted from reset.
   acceptance with age ``a``. With reads of up to two pieces and no native atomic it ends at
   most 16 cycles after it expired (``np_end_bound_split`` to 27 cycles). At real scale no bound
   is proved (see At real scale above). The SVA
-  ``a_trk_end_by_bound`` checks the tracker's share of 37 cycles, and the top-level
-  ``a_completion_in_time`` the whole 9T/8 + 64 from the request path's input to the rewriter's
-  output, in every simulation. Both credit a request for the requests that expired at the same
-  or an earlier tick and ended after it expired, as the specification lets requests that expire
-  together end one per cycle. ``a_trk_end_by_bound`` gives one cycle for every cycle in which
-  the tracker ends such a request. ``a_completion_in_time`` gives one cycle for every such
-  request, whether the tracker or the atomic engine ends it, and takes a request's expiring tick
-  from the cycle it entered the crossing queue.
+  ``a_trk_end_by_bound`` checks the tracker's share of 37 cycles, and
+  ``a_completion_in_time`` 9T/8 + 51 cycles from the cycle a request entered the crossing queue
+  to the rewriter's output (the 64 cycles at the ports, less the 8 a request can take to reach
+  the queue and the 5 from the rewriter to the port), in every simulation. Both give a request
+  one cycle for every request that expired at the same or an earlier tick and ended after it
+  expired, whether the tracker or the atomic engine ended it, as the specification lets requests
+  that expire together end one per cycle.
 
 The time proof leaves everything around the tracker free. The far egress may hold requests
 back for the whole proof, completions may arrive on both lanes in every beat, and an age tick

@@ -6,11 +6,15 @@ module edy_np_track_chk
 #(
     parameter int unsigned N_TAG     = N_TAG_DEF,
     parameter int unsigned STALL_MAX = 3,
-    // The 64 cycles past 9T/8 are counted at the ports, and the tracker gets what is left.
-    // A read starts to age up to 8 cycles after its last dword, we count from the cycle
-    // after the expiring tick, and in the rewriter an end can wait for the rows of the piece
-    // ahead and for ENGINE_END_RUN engine completions, then takes 5 cycles to the port.
-    parameter int unsigned DRAIN_MAX = 64 - 8 - 1 - SLOT_ROWS - ENGINE_END_RUN - 5
+    // The 64 cycles past 9T/8 are counted at the ports. A request enters the crossing queue
+    // up to ENTRY_MAX cycles after its last dword, and a completion takes OUT_CYCLES from the
+    // rewriter to the port, so the path has what is left from the entry cycle on.
+    parameter int unsigned ENTRY_MAX  = 8,
+    parameter int unsigned OUT_CYCLES = 5,
+    // The tracker gets less again: we count from the cycle after the expiring tick, and in
+    // the rewriter an end can wait for the rows of the piece ahead and for ENGINE_END_RUN
+    // engine completions.
+    parameter int unsigned DRAIN_MAX = 64 - ENTRY_MAX - 1 - SLOT_ROWS - ENGINE_END_RUN - OUT_CYCLES
 ) (
     input logic clk,
     input logic rst_n,
@@ -61,7 +65,12 @@ module edy_np_track_chk
     input logic           hdr_push,
     input cpl_out_t       hdr_wdata,
     input logic     [1:0] abort_push,
-    input cpl_out_t [1:0] abort_wdata
+    input cpl_out_t [1:0] abort_wdata,
+
+    // Completions of the atomic engine
+    input logic     atm_rw_cpl_valid,
+    input atm_cpl_t atm_rw_cpl,
+    input logic     rw_atm_cpl_ready
 );
 
   // Checks are armed by the first reset. Flops start from random values and
@@ -80,7 +89,7 @@ module edy_np_track_chk
   localparam int unsigned SLACK = 64;
   localparam int unsigned N_ORIG = 1 << TAG_W;
 
-  // Requests outstanding per original tag, with the cycle of acceptance
+  // Requests outstanding per original tag, with the cycle they entered the crossing queue
   logic          open_valid       [N_ORIG];
   logic          open_sent        [N_ORIG];
   logic   [15:0] open_req_id      [N_ORIG];
@@ -94,6 +103,7 @@ module edy_np_track_chk
   logic [TAG_W-1:0] end_tag       [3];
   longint        now;
   longint        bound;
+  longint        path_bound;
   logic          final_push;
   logic          final_matches;
   logic   [ 1:0] abort_matches;
@@ -144,6 +154,7 @@ module edy_np_track_chk
   end
   assign bound = (regs_trk_timeout_us == '0 ? longint'(1) : longint'(regs_trk_timeout_us)) *
                  longint'(US_CYCLES) * 9 / 8 + longint'(SLACK);
+  assign path_bound = bound - longint'(ENTRY_MAX) - longint'(OUT_CYCLES);
 
   always_comb begin
     final_matches = open_valid[hdr_wdata.hdr.tag] &&
@@ -164,7 +175,7 @@ module edy_np_track_chk
     end
     overdue = 1'b0;
     for (int t = 0; t < N_ORIG; t++) begin
-      if (open_valid[t] && now - open_since[t] > bound + longint'(open_credit[t])) begin
+      if (open_valid[t] && now - open_since[t] > path_bound + longint'(open_credit[t])) begin
         overdue = 1'b1;
       end
     end
@@ -222,7 +233,7 @@ module edy_np_track_chk
           open_valid[oq_trk_np.hdr.tag]  <= 1'b1;
           open_sent[oq_trk_np.hdr.tag]   <= 1'b0;
           open_req_id[oq_trk_np.hdr.tag] <= oq_trk_np.hdr.req_id;
-          open_since[oq_trk_np.hdr.tag]  <= now;
+          open_since[oq_trk_np.hdr.tag]  <= take_enq_cycle;
           open_expiry[oq_trk_np.hdr.tag] <= take_enq_ticks + int'(AGE_EXPIRED) - 1;
           open_credit[oq_trk_np.hdr.tag] <= 0;
         end
@@ -336,7 +347,8 @@ module edy_np_track_chk
   longint             trk_enq_cycle   [N_ORIG];
   longint             trk_due         [N_ORIG];
   int unsigned        trk_ticks;
-  int unsigned        trk_late_tick;
+  logic        [ 3:0] late_valid;
+  int unsigned        late_tick       [4];
   logic               trk_lck_take;
   logic               trk_atm_take;
   logic               trk_cmd_take;
@@ -420,21 +432,20 @@ module edy_np_track_chk
         trk_late = 1'b1;
       end
     end
-    // Ends of expired requests, and the earliest tick they expired at
-    trk_late_end  = 1'b0;
-    trk_late_tick = '1;
-    if (trk_cmd_end && trk_cmd_live && trk_age[c] == AGE_EXPIRED) begin
-      trk_late_end  = 1'b1;
-      trk_late_tick = trk_expiry[c];
-    end
+    // Ends of expired requests and the tick each expired at: the tracker's command and two
+    // aborts, and the engine's completion, which shares the ticks and the rewriter
+    late_valid[0] = trk_cmd_end && trk_cmd_live && trk_age[c] == AGE_EXPIRED;
+    late_tick[0]  = trk_expiry[c];
     for (int k = 0; k < 2; k++) begin
       c = trk_rw_abort[k].rec.tag;
-      if (trk_abort_take[k] && trk_abort_live[k] && trk_age[c] == AGE_EXPIRED &&
-          trk_expiry[c] < trk_late_tick) begin
-        trk_late_end  = 1'b1;
-        trk_late_tick = trk_expiry[c];
-      end
+      late_valid[k+1] = trk_abort_take[k] && trk_abort_live[k] && trk_age[c] == AGE_EXPIRED;
+      late_tick[k+1]  = trk_expiry[c];
     end
+    c = atm_rw_cpl.rec.tag;
+    late_valid[3] = atm_rw_cpl_valid && rw_atm_cpl_ready && open_valid[c] &&
+                    open_req_id[c] == atm_rw_cpl.rec.req_id && ticks_now > open_expiry[c];
+    late_tick[3]  = open_expiry[c];
+    trk_late_end  = late_valid != '0;
   end
 
   assign ticks_now = trk_ticks + int'(trk_oq_age_tick);
@@ -485,12 +496,15 @@ module edy_np_track_chk
           trk_expiry[t] <= trk_ticks;
         end
         // The share runs from the later of the expiring tick and 9T/8 after entry. Requests
-        // that expire at one tick end one per cycle, so each cycle since the tick that ends
-        // one that expired at the same or an earlier tick gives a cycle more.
+        // that expire at one tick end one per cycle, so every end since the tick of one that
+        // expired at the same or an earlier tick gives a cycle more.
         if (trk_open[t] && trk_age[t] == AGE_EXPIRED) begin
-          if (trk_late_end && trk_late_tick <= trk_expiry[t]) begin
-            trk_credit[t] <= trk_credit[t] + 1;
+          int unsigned ended;
+          ended = 0;
+          for (int e = 0; e < 4; e++) begin
+            if (late_valid[e] && late_tick[e] <= trk_expiry[t]) ended++;
           end
+          trk_credit[t] <= trk_credit[t] + ended;
           if (now >= trk_due[t]) begin
             trk_drain[t] <= trk_drain[t] + 1;
           end
@@ -650,6 +664,9 @@ bind edy_np_path edy_np_track_chk #(
     .hdr_push           (u_rw.hdr_push),
     .hdr_wdata          (u_rw.hdr_wdata),
     .abort_push         (u_rw.trk_rw_abort_valid & {2{u_rw.rw_trk_abort_ready}}),
-    .abort_wdata        (u_rw.u_abort.abort_hdr)
+    .abort_wdata        (u_rw.u_abort.abort_hdr),
+    .atm_rw_cpl_valid   (atm_rw_cpl_valid),
+    .atm_rw_cpl         (atm_rw_cpl),
+    .rw_atm_cpl_ready   (rw_atm_cpl_ready)
 );
 // verilator lint_on UNUSEDSIGNAL
