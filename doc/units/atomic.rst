@@ -200,11 +200,12 @@ slot behind the head, neither orphaned nor aborted by the far side's drop, and r
 from the RAM, or takes its even slot from the even register if the partner has not come. The
 read goes out only while the head's word is held. The head does not leave in that cycle or in
 the next, when the word lands, so no head read is owed then, the port's select comes from
-flops, and a slot that lands is never the head. The word lands in the lane's answer register
-if that is empty after the cycle's answer, and is read again otherwise. The lane then sends a
-Completer Abort without data for each timed-out half of the word, one per cycle, and reads
-the next word meanwhile, so a run of timed-out slots is answered at one per cycle. A word with
-only one timed-out slot takes two cycles. Each slot is marked answered and stays in the queue,
+flops, and a slot that lands is never the head. The lane picks its next word as a read goes
+out, so it can read a word in every cycle. A word lands in the lane's answer register if that
+is empty after the cycle's answer, and is otherwise dropped and picked again later. The lane
+sends a Completer Abort without data for each timed-out half of the word, one per cycle, so
+timed-out slots are answered at one per cycle, also when every word holds only one of them
+(timed-out slots alternating with live ones). Each slot is marked answered and stays in the queue,
 so the order of the others is kept, and when it reaches the head it leaves without a
 completion. The head does not leave while the lane holds an answer. A slot that becomes the
 head before its word lands is left to the head, which answers it in the same way. The output
@@ -404,7 +405,19 @@ bound.
    * - ``test_atomic_timeouts_together_behind_waiting_head``
      - 63 atomics sent right after an age tick and one right after the next, whose read is
        answered at once while the others wait 200 cycles, so its write heads the queue and
-       the 63 time out together behind it and are answered by the abort lane The build
+       the 63 time out together behind it and are answered by the abort lane
+   * - ``test_atomic_timeouts_alternating_behind_waiting_head``
+     - 32 atomics sent right after an age tick, 31 right after the next and one right after
+       the tick after that, whose write heads the queue. The others' writes are numbered one
+       of each tick in turn, so every word behind the head holds one slot of the first tick,
+       and those 32 time out together behind the head and are answered by the abort lane
+   * - ``test_atomic_and_read_timeouts_together``
+     - an emulated atomic on every lock entry, each followed by a 64-byte read the far host
+       never answers, in bursts 1, 44 and 88 cycles after an age tick. Once the atomics'
+       reads have left, the far side takes no request and no write, so the engine's and the
+       tracker's Completer Aborts of the 128 requests are mixed
+
+The build
 ``make -C dv/unit/lock atomic`` runs the request path with 32 tags and 64 lock entries, so
 both RAMs are macros. Two of its tests aim at the RAM ports. Each counts the cycles in which a
 collision happened and fails if there was none, and checks every old value and the far
@@ -534,13 +547,23 @@ Results
        cycles past their bound plus their place.
    * - atomics that time out together in the completion queue, 64 entries
        (``test_atomic_timeouts_together_in_queue``)
-     - pass. The 64th to end starts 19 cycles past its bound, and every atomic at least 45
+     - pass. The 64th to end starts 18 cycles past its bound, and every atomic at least 46
        cycles before its bound plus its place.
    * - the same test on the lane that answered one slot per read
      - passes, the 64th 47 cycles past its bound and every atomic at least 17 cycles inside
    * - atomics that time out together behind a waiting head, 64 entries
        (``test_atomic_timeouts_together_behind_waiting_head``)
-     - pass, every atomic at least 45 cycles before its bound plus its place
+     - pass, every atomic at least 46 cycles before its bound plus its place
+   * - timed-out slots alternating with live ones behind a waiting head, 64 entries
+       (``test_atomic_timeouts_alternating_behind_waiting_head``)
+     - pass. The 32 slots that time out together are answered over 32 cycles, and every
+       atomic ends at least 46 cycles before its bound plus its place.
+   * - the same test on the lane that picked its next word only when a word landed
+     - passes, with the 32 answered over 63 cycles and every atomic at least 30 cycles inside
+   * - atomics and reads that time out together, 64 entries
+       (``test_atomic_and_read_timeouts_together``)
+     - pass, every request at least 48 cycles before its bound plus its place, and no checker
+       fires
    * - the same test on the lane that answered one slot per read
      - fails, from the 20th atomic to end on, the worst 137 cycles past its bound plus its
        place, and ``a_completion_in_time`` stops the run when it is left in

@@ -230,11 +230,12 @@ module edy_atomic_cplq
 
   // Abort lane. It picks a word with a timed-out slot behind the head that still owes a
   // completion and reads it while the head's word is held, holding the head back for that
-  // cycle, so no head read can be owed and the port is picked from flops. Both halves of the
-  // word are answered from the answer register, one per cycle, while the next word is read,
-  // so a run of timed-out slots is answered at one per cycle. An even slot whose partner has
-  // not come yet is only in even_q. A slot that becomes the head before its word lands is
-  // left to the head.
+  // cycle, so no head read can be owed and the port is picked from flops. The next word is
+  // picked as a read goes out, so a word can be read in every cycle, and the halves of a
+  // landed word are answered from the answer register, one per cycle. Timed-out slots are
+  // then answered at one per cycle whether a word holds one or two of them. An even slot
+  // whose partner has not come yet is only in even_q. The head does not move while the lane
+  // reads or holds a word, so a slot in the lane never becomes the head.
   localparam int unsigned WORD_W = PTR_W - 1;
 
   logic [  DEPTH-1:0] lane_late;
@@ -246,6 +247,9 @@ module edy_atomic_cplq
   logic               lane_port;
   logic               lane_read;
   logic               lane_read_q;
+  logic [ WORD_W-1:0] lane_read_word_q;
+  logic [ WORD_W-1:0] lane_land_word;
+  logic               lane_next;
   logic               lane_in_even;
   logic               lane_from_even;
   logic               lane_land;
@@ -258,7 +262,8 @@ module edy_atomic_cplq
   logic [        1:0] lane_counted_q;
   logic               lane_half;
 
-  // The word being loaded and the halves waiting in the answer register are not picked again
+  // The picked word, the word landing and the halves waiting in the answer register are not
+  // picked again
   always_comb begin
     lane_any  = 1'b0;
     lane_pick = '0;
@@ -271,7 +276,8 @@ module edy_atomic_cplq
       answering = (lane_answer_q == WORD_W'(w));
       lane_word_late[w] = ((lane_late[2*w] && !(answering && lane_valid_q[0])) ||
                            (lane_late[2*w+1] && !(answering && lane_valid_q[1]))) &&
-                          !(lane_busy_q && lane_word_q == WORD_W'(w));
+                          !(lane_busy_q && lane_word_q == WORD_W'(w)) &&
+                          !(lane_read_q && lane_read_word_q == WORD_W'(w));
       if (lane_word_late[w]) begin
         lane_any  = 1'b1;
         lane_pick = WORD_W'(w);
@@ -281,39 +287,44 @@ module edy_atomic_cplq
 
   assign lane_in_even   = (write_ptr_q == {lane_word_q, 1'b1});
   assign lane_from_even = lane_busy_q && !lane_read_q && lane_in_even;
-  assign lane_port      = lane_busy_q && !lane_read_q && !lane_in_even && held_q[read_ptr_q[0]];
+  assign lane_port      = lane_busy_q && !lane_in_even && held_q[read_ptr_q[0]];
   assign lane_read      = lane_port && !pair_write;
 
   // A word lands in the answer register if that is empty after this cycle's answer, and is
-  // otherwise read again. A half answered in this cycle is not loaded again, and the head
-  // does not move while a word lands, so a landed slot is never the head.
+  // otherwise dropped, to be picked again. A half answered in this cycle is not loaded again.
   assign lane_half       = !lane_valid_q[0];
   assign lane_slot       = {lane_answer_q, lane_half};
   assign lane_valid_left = lane_take ? (lane_valid_q & ~(2'b01 << lane_half)) : lane_valid_q;
   assign lane_land       = lane_read_q || lane_from_even;
+  assign lane_land_word  = lane_read_q ? lane_read_word_q : lane_word_q;
   assign lane_load       = lane_land && (lane_valid_left == '0);
+  assign lane_next       = !lane_busy_q || lane_read || (lane_from_even && lane_load);
   always_comb begin
     logic again;
-    again = (lane_answer_q == lane_word_q);
-    lane_land_mask[0] = lane_late[{lane_word_q, 1'b0}] && !(again && lane_valid_q[0]);
-    lane_land_mask[1] = lane_late[{lane_word_q, 1'b1}] && !(again && lane_valid_q[1]) &&
+    again = (lane_answer_q == lane_land_word);
+    lane_land_mask[0] = lane_late[{lane_land_word, 1'b0}] && !(again && lane_valid_q[0]);
+    lane_land_mask[1] = lane_late[{lane_land_word, 1'b1}] && !(again && lane_valid_q[1]) &&
                         !lane_from_even;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_busy_q   <= 1'b0;
-      lane_word_q   <= '0;
-      lane_read_q   <= 1'b0;
-      lane_valid_q  <= '0;
-      lane_answer_q <= '0;
+      lane_busy_q      <= 1'b0;
+      lane_word_q      <= '0;
+      lane_read_q      <= 1'b0;
+      lane_read_word_q <= '0;
+      lane_valid_q     <= '0;
+      lane_answer_q    <= '0;
     end else begin
       lane_read_q  <= lane_read;
       lane_valid_q <= lane_load ? lane_land_mask : lane_valid_left;
-      if (lane_load) begin
-        lane_answer_q <= lane_word_q;
+      if (lane_read) begin
+        lane_read_word_q <= lane_word_q;
       end
-      if (!lane_busy_q || lane_load) begin
+      if (lane_load) begin
+        lane_answer_q <= lane_land_word;
+      end
+      if (lane_next) begin
         lane_busy_q <= lane_any;
         lane_word_q <= lane_pick;
       end

@@ -35,7 +35,8 @@ TESTS_atomics := test_atomic_ops test_atomic_hot_line test_atomic_errors test_at
 TESTS_tags512 := $(TESTS_common) test_flush_512_tags_in_400_cycles test_far_down_mixed_paths
 TESTS_locks64 := $(TESTS_atomics) test_engine_ends_pass_tracker_ends \
   test_atomic_timeouts_together_in_engine test_atomic_timeouts_together_in_queue \
-  test_atomic_timeouts_together_behind_waiting_head
+  test_atomic_timeouts_together_behind_waiting_head \
+  test_atomic_timeouts_alternating_behind_waiting_head test_atomic_and_read_timeouts_together
 
 JOBS ?= 3
 

@@ -1539,6 +1539,144 @@ async def test_atomic_timeouts_together_behind_waiting_head(dut):
 
 
 @np_test
+async def test_atomic_timeouts_alternating_behind_waiting_head(dut):
+    """Atomics on half the lock entries enter right after an age tick, on the other half but
+    two right after the next tick, and the last one right after the tick after that. The far
+    host answers the last one's read at once and the others' in turn, one of the first tick
+    and one of the second, so the completion queue holds a waiting head and then words of one
+    slot that expires at the first tick and one that expires a tick later. No write is
+    reported sent. Every word is answered by the abort lane for one slot, and the k-th atomic
+    to end must start its Completer Abort at most k cycles past its bound."""
+    bench = AtomicBench(dut, seed=167, n_tag=N_TAG)
+    bench.timeout_us = 2
+    bench.age_limit = AGE_EXPIRED
+    await bench.reset()
+    n_lock = len(dut.u_atm.busy)
+    base = 0x5_c000_0000
+    first = list(range(n_lock // 2))
+    second = list(range(n_lock // 2, n_lock - 1))
+    head = n_lock - 1
+    # Queue order after the head: first[0], second[0], first[1], second[1], ...
+    order = [head]
+    for index in range(n_lock // 2):
+        order.append(first[index])
+        if index < len(second):
+            order.append(second[index])
+    rank = {base + 0x40 * index: place for place, index in enumerate(order)}
+    held = []
+
+    # The answers wait for the head's read, then come 6 cycles apart in queue order
+    def policy(piece):
+        place = rank[piece["addr"] & ~0x3F]
+        plan = bench.far_execute(piece)
+        if place != 0:
+            bench.finished_marker(plan, piece)
+            held.extend((place, tlp) for _, tlp in plan)
+            return []
+        for later, tlp in held:
+            bench.schedule(40 + 6 * later + bench.rng.randint(3, 7), tlp)
+        return [(delay + bench.rng.randint(3, 7), tlp) for delay, tlp in plan]
+
+    bench.far_policy = policy
+    bench.write_delay = (100 * US, 100 * US)
+    kinds = ((KIND_FETCHADD, 8), (KIND_SWAP, 4), (KIND_CAS, 8))
+    entered = {}
+    tick_of = {}
+    for group, indices in enumerate((first, second, [head])):
+        assert await bench.run_until(lambda: int(dut.trk_oq_age_tick.value), 2 * US), "no age tick"
+        await bench.run(1)
+        for position, index in enumerate(indices):
+            kind, size = kinds[index % 3]
+            address = base + 0x40 * index + size * (index % (64 // size))
+            payload = atomic_payload(bench.rng, kind, size, bench.far_read(address, size))
+            ident = bench.add_atomic(address, kind, payload, False)
+            entered[ident] = bench.cycle + 1 + position // 2
+            tick_of[ident] = group
+        await bench.step()
+    assert await bench.run_until(lambda: len(bench.piece_log) == n_lock, US), "reads not sent"
+    assert await bench.run_until(lambda: bench.post_seq == n_lock, 2 * US), "writes not numbered"
+    numbered = [address & ~0x3F for _, _, address, _ in bench.writes]
+    expected = [base + 0x40 * index for index in order]
+    assert numbered == expected, "writes not numbered in the planned order"
+    assert await bench.run_until(lambda: all(bench.atomics_done(i) for i in entered), 4 * US), \
+        "atomics did not end"
+    late = late_ends(bench, entered)
+    worst, _ = max(late)
+    firsts = sorted(bench.atomic(i)["cycle"] for i in entered if tick_of[i] == 0)
+    dut._log.info("the worst end %d cycles past its bound and place, the first tick's %d atomics "
+                  "ended over %d cycles", worst, len(firsts), firsts[-1] - firsts[0] + 1)
+    errors = [f"atomic {ident} ended {over} cycles past its bound and place"
+              for over, ident in late if over > 0]
+    errors += [f"atomic {ident} status {bench.atomic(ident)['status']}"
+               for ident in entered if bench.atomic(ident)["status"] != CPL_CA]
+    assert not errors, "\n".join(errors[:20])
+    bench.finish()
+
+
+@np_test
+async def test_atomic_and_read_timeouts_together(dut):
+    """Emulated atomics on every lock entry, each followed by a 64-byte read that the far host
+    never answers, enter two per cycle right after an age tick, and again 44 and 88 cycles
+    after one. The far host answers the atomics' reads 4 to 8 cycles after they leave, and
+    once they have all left the far side takes no more requests and no write. All of them
+    expire at one tick and end with Completer Abort, the engine's and the tracker's ends
+    mixed, the k-th of them at most k cycles past its bound, and no checker fires."""
+    bench = AtomicBench(dut, seed=173, n_tag=N_TAG)
+    bench.timeout_us = 2
+    bench.age_limit = AGE_EXPIRED
+    await bench.reset()
+    n_lock = len(dut.u_atm.busy)
+    kinds = ((KIND_FETCHADD, 8), (KIND_SWAP, 4), (KIND_CAS, 8))
+    errors = []
+    for offset in (1, 44, 88):
+        base = 0x6_0000_0000 + 0x100_0000 * offset
+        read_base = base + 0x80_0000
+        bench.np_ready_prob = 1.0
+        bench.atm_post_ready = False
+        bench.far_policy = lambda piece, base=base, read_base=read_base: (
+            [] if piece["addr"] >= read_base else
+            [(delay + bench.rng.randint(3, 7), tlp) for delay, tlp in bench.far_execute(piece)])
+        assert await bench.run_until(lambda: int(dut.trk_oq_age_tick.value), 2 * US), "no age tick"
+        await bench.run(offset)
+        pieces_before = len(bench.piece_log)
+        atomics = {}
+        reads = {}
+        for index in range(n_lock):
+            kind, size = kinds[index % 3]
+            address = base + 0x40 * index + size * (index % (64 // size))
+            payload = atomic_payload(bench.rng, kind, size, bench.far_read(address, size))
+            atomics[bench.add_atomic(address, kind, payload, False)] = bench.cycle + 1 + index
+            ident = bench.add_read(read_base + 0x40 * index, 16, expect_status=CPL_CA, status_at=0,
+                                   bridge_status=True, pieces=False)
+            reads[ident] = bench.cycle + 1 + index
+        assert await bench.run_until(
+            lambda: sum(piece["addr"] < read_base for piece in bench.piece_log[pieces_before:])
+            == n_lock, US), "atomic reads not sent"
+        bench.np_ready_prob = 0.0
+        assert await bench.run_until(
+            lambda: all(bench.atomics_done(i) for i in atomics) and
+            all(bench.checks[i].done for i in reads), 4 * US), "requests did not end"
+        ends = {ident: bench.atomic(ident)["cycle"] for ident in atomics}
+        for cycle, ident, _ in bench.cpl_log:
+            if ident in reads:
+                ends[ident] = cycle
+        entered = {**atomics, **reads}
+        order = sorted((cycle, ident) for ident, cycle in ends.items())
+        late = [(cycle - timeout_bound(bench.timeout_us, entered[ident]) - place, ident)
+                for place, (cycle, ident) in enumerate(order, start=1)]
+        worst, _ = max(late)
+        dut._log.info("burst %d cycles after a tick: the worst end %d cycles past its bound and "
+                      "place", offset, worst)
+        errors += [f"burst at {offset}: request {ident} ended {over} cycles past its bound and "
+                   f"place" for over, ident in late if over > 0]
+        errors += [f"burst at {offset}: atomic {ident} status {bench.atomic(ident)['status']}"
+                   for ident in atomics if bench.atomic(ident)["status"] != CPL_CA]
+        await bench.run(50)
+    assert not errors, "\n".join(errors[:20])
+    bench.finish()
+
+
+@np_test
 async def test_containment_full_tables(dut):
     """The far side drops with every tag taken, every lock entry held by an atomic the far host
     never answers, and the side queue full of requests parked behind them: everything is answered
