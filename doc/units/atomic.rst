@@ -570,7 +570,7 @@ Results
    * - synthesis of ``edy_atomic`` alone, 32 entries, slow corner, worst slack with ideal
        clocks before repair (``make synth SYNTH_TOP=edy_atomic``), every port at the
        controllers' delay of 563 ps
-     - -59.7 ps (29,652 cells, 8,605 flops, four 64 by 256 macros), -41 ps by the layout
+     - -74.0 ps (29,511 cells, 8,609 flops, four 64 by 256 macros), -40 ps by the layout
        estimate
    * - the same on the engine whose exit fed one abort register and shared the lock release
        with the write
@@ -582,9 +582,9 @@ Results
 
 By the layout estimate the latest path runs from ``oq_atm_seq`` to ``atm_tx_post_hdr``, where
 the write's number passes through between two ports that this run times as controller ports.
-With ideal clocks the worst path runs from the late register's read index through the
-pickers into the entries' state flops, through nets of over 100 loads that repair buffers, and
-the layout estimate, which counts those buffers, meets it. The engine's
+With ideal clocks the worst path runs from the ALU read's index through the pickers into the
+entries' state flops, through a net of 131 loads, and by the layout estimate, which counts the
+buffers of that net, it misses the clock by 17.5 ps. The engine's
 outputs leave flops except the write's number and requester ID, which pass through as
 wires, and ``atm_oq_seq_take`` and the write valid, which gate flops with the egress's ready
 and the far side's down input. The old worst path, from the read's row into the old-value
