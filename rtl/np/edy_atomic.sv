@@ -229,6 +229,8 @@ module edy_atomic
   logic                                   late_fetch;
   logic                                   late_fetch_q;
   logic       [LOCK_SEL_W-1:0]            late_fetch_idx_q;
+  logic                                   late_load;
+  logic                                   cplq_abort_ready;
   atm_entry_t                             entry_rdata;
   logic       [         127:0]            old_rdata;
   logic                                   read_valid_q;
@@ -282,7 +284,7 @@ module edy_atomic
         late_idx = LOCK_SEL_W'(e);
       end
       if (rel_pending_q[e]) begin
-        pending_release = !write_fire && !exit_fire;
+        pending_release = !write_fire;
         pending_idx = LOCK_SEL_W'(e);
       end
     end
@@ -344,18 +346,17 @@ module edy_atomic
           state_q[e]    <= ATM_DATA;
           poisoned_q[e] <= data_poisoned_q;
         end
-        if (trk_atm_end[e]) begin
+        if (trk_atm_end[e] || (exit_fire && exit_idx == index)) begin
           rel_pending_q[e] <= 1'b1;
         end
         if ((compute_load && compute_fetch_idx_q == index) ||
-            (late_fetch_q && late_fetch_idx_q == index)) begin
+            (late_load && late_fetch_idx_q == index)) begin
           state_q[e] <= ATM_BUSY;
         end
 
-        // The lock entry goes back with the write numbered, when the atomic is aborted, or
-        // when the read ended
-        if ((write_fire && write_idx == index) || (exit_fire && exit_idx == index) ||
-            (pending_release && pending_idx == index)) begin
+        // The lock entry goes back with the write numbered, or later when the atomic was
+        // aborted or its read ended
+        if ((write_fire && write_idx == index) || (pending_release && pending_idx == index)) begin
           state_q[e]       <= ATM_IDLE;
           rel_pending_q[e] <= 1'b0;
         end
@@ -383,10 +384,12 @@ module edy_atomic
   // ahead of any read, and the arriving old value likewise writes the old-value
   // RAM. A read goes out only in a cycle its RAM is not written, the ALU's read
   // ahead of the tracker's. Each lands in its register in the next cycle if that
-  // register is free then, and is otherwise dropped and made again.
+  // register is free then, and is otherwise dropped and made again. The late register is
+  // read for in every cycle in which the abort exit can take an atomic, so that it passes
+  // one timed-out entry per cycle.
   assign compute_fetch = compute_any && !accept && !data_valid_q &&
                          !(alu_valid_q && sum_valid_q && result_valid_q);
-  assign late_fetch = late_any && !accept && !compute_fetch && !late_valid_q && !late_fetch_q;
+  assign late_fetch = late_any && !accept && !compute_fetch && (!late_valid_q || cplq_abort_ready);
   assign issue_fetch = issue_any && !accept && !compute_fetch && !late_fetch &&
                        (!read_valid_q || trk_atm_rd_ready);
 
@@ -535,7 +538,6 @@ module edy_atomic
   logic               send_write;
   logic               post_ready_q;
   logic               cplq_full_next;
-  logic               cplq_abort_ready;
   logic               alu_free;
   logic               alu_exit;
   logic               sum_exit;
@@ -700,10 +702,12 @@ module edy_atomic
   end
 
   // Poisoned data and a failed CAS write nothing. Toward a side that is down nothing
-  // is sent, and the atomic ends with Completer Abort.
+  // is sent, and the atomic ends with Completer Abort. One that writes nothing and has
+  // timed out takes the abort exit instead of a slot.
   assign send_write = result_write_q && !err_atm_cpl_down;
   assign result_fire = result_valid_q &&
-                       (send_write ? (post_ready_q && tx_atm_post_ready) : !cplq_full);
+                       (send_write ? (post_ready_q && tx_atm_post_ready) :
+                                     (!cplq_full && result_q.age < AGE_EXPIRED));
   assign result_leave = result_fire || result_exit;
   assign write_fire = result_fire;
   assign write_idx = result_q.idx;
@@ -730,9 +734,9 @@ module edy_atomic
 
   assign atm_tx_post_row = result_row_q;
 
-  // Lock release: a numbered write first, then reads that ended. It leaves from a flop,
-  // a cycle after the write was numbered, which only makes the next atomic of the line
-  // start later.
+  // Lock release: a numbered write first, then atomics that were aborted and reads that
+  // ended. It leaves from a flop, a cycle after the write was numbered, which only makes
+  // the next atomic of the line start later.
   logic                  rel_valid_q;
   logic [LOCK_IDX_W-1:0] rel_idx_q;
 
@@ -741,11 +745,9 @@ module edy_atomic
       rel_valid_q <= 1'b0;
       rel_idx_q   <= '0;
     end else begin
-      rel_valid_q <= write_fire || exit_fire || pending_release;
+      rel_valid_q <= write_fire || pending_release;
       if (write_fire) begin
         rel_idx_q <= LOCK_IDX_W'(write_idx);
-      end else if (exit_fire) begin
-        rel_idx_q <= LOCK_IDX_W'(exit_idx);
       end else begin
         rel_idx_q <= LOCK_IDX_W'(pending_idx);
       end
@@ -783,11 +785,13 @@ module edy_atomic
   // the timeout
   atm_stage_t late_q;
 
+  assign late_load = late_fetch_q && (!late_valid_q || late_exit);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       late_valid_q <= 1'b0;
       late_q       <= '0;
-    end else if (late_fetch_q) begin
+    end else if (late_load) begin
       late_valid_q  <= 1'b1;
       late_q.idx    <= late_fetch_idx_q;
       late_q.entry  <= entry_rdata;
@@ -803,8 +807,8 @@ module edy_atomic
   end
 
   // Abort exit: one timed-out atomic a cycle leaves the result stage, a stage or the late
-  // register with its Completer Abort, and writes nothing. It shares the lock release
-  // with the write, which goes first.
+  // register with its Completer Abort, and writes nothing. Its entry is released later,
+  // so that the exit waits for nothing but the completion queue.
   logic       exit_result;
   logic       exit_sum;
   logic       exit_alu;
@@ -817,7 +821,7 @@ module edy_atomic
   assign exit_sum    = sum_valid_q && (sum_q.age >= AGE_EXPIRED);
   assign exit_alu    = alu_valid_q && (alu_q.age >= AGE_EXPIRED);
   assign exit_any    = exit_result || exit_sum || exit_alu || late_valid_q;
-  assign exit_fire   = exit_any && cplq_abort_ready && !write_fire;
+  assign exit_fire   = exit_any && cplq_abort_ready;
   assign result_exit = exit_fire && exit_result;
   assign sum_exit    = exit_fire && !exit_result && exit_sum;
   assign alu_exit    = exit_fire && !exit_result && !exit_sum && exit_alu;
