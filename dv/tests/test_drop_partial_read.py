@@ -4,7 +4,7 @@ from env.controller import Policy
 from model.regs import REG_STATUS
 from model.tlp import CPL_CA, CPL_SC
 from bench import case
-from test_linkdown import CONTAINMENT, STATUS_FAR_DOWN, STATUS_FAR_UP
+from test_linkdown import CONTAINMENT, STATUS_FAR_DOWN, STATUS_FAR_UP, DropClock
 from test_reads import ReadBase
 
 READ_BYTES = 512
@@ -59,21 +59,12 @@ class DropPartialReadBehindData(ReadBase):
         # link B drops, TX A ready from then on
         ctl_b.set_link(0)
         ctl_a.tx_backpressure = Policy(self.rng, 0.0, 1)
+        clock = DropClock(self, "a", self.catcher, [long_tag])
         await self.cycles(1)
         dropped = ctl_b.link_down_cycle
-        counted = [int(ctl_a.tx_ready.last)]
-
-        def count_ready(_cycle):
-            if ctl_a.tx_ready.last:
-                counted[0] += 1
-
-        self.env.engine.add(count_ready)
-        ended = None
-        aborted = await self.env.engine.wait_until(lambda: self.catcher.done(long_tag), 20 * CONTAINMENT)
-        if aborted:
-            cycle = self.catcher.got[long_tag][-1][1]
-            ended = counted[0] - (self.cycle - cycle)
-        self.env.engine.hooks.remove(count_ready)
+        aborted = await self.env.engine.wait_until(lambda: not clock.waiting, 20 * CONTAINMENT)
+        clock.stop()
+        ended = clock.ended.get(long_tag)
         got = self.catcher.got[long_tag]
         statuses = [cpl.status for cpl, _ in got]
         data = sum(min(cpl.byte_count or 4096, cpl.len_dw * 4) for cpl, _ in got if cpl.status == CPL_SC)
@@ -130,21 +121,12 @@ class DropPartialReadsFullTable(ReadBase):
 
         ctl_b.set_link(0)
         ctl_a.tx_backpressure = Policy(self.rng, 0.0, 1)
+        clock = DropClock(self, "a", self.catcher, self.tags)
         await self.cycles(1)
         dropped = ctl_b.link_down_cycle
-        counted = [int(ctl_a.tx_ready.last)]
-        ended = {}
-
-        def watch(cycle):
-            if ctl_a.tx_ready.last:
-                counted[0] += 1
-            for tag in self.tags:
-                if tag not in ended and self.catcher.done(tag):
-                    ended[tag] = counted[0] - (cycle - self.catcher.got[tag][-1][1])
-
-        self.env.engine.add(watch)
-        await self.env.engine.wait_until(lambda: len(ended) == count, 40 * CONTAINMENT)
-        self.env.engine.hooks.remove(watch)
+        await self.env.engine.wait_until(lambda: not clock.waiting, 40 * CONTAINMENT)
+        clock.stop()
+        ended = clock.ended
         data = {tag: sum(min(cpl.byte_count or 4096, cpl.len_dw * 4) for cpl, _ in self.catcher.got[tag]
                          if cpl.status == CPL_SC) for tag in self.tags}
         statuses = {tag: [cpl.status for cpl, _ in self.catcher.got[tag]] for tag in self.tags}

@@ -17,6 +17,40 @@ STATUS_FAR_UP = 1 << 1
 STATUS_FAR_DOWN = 1 << 3
 
 
+class DropClock:
+    """The clock of the link-down bound on the requester's side, and the count at which each
+    request of `tags` ended. Made in the cycle in which the far link is set low, it counts from
+    the first cycle of the drop."""
+
+    def __init__(self, test, requester, catcher, tags):
+        self.engine = test.env.engine
+        self.ctl = test.env.ctl[requester]
+        self.catcher = catcher
+        self.waiting = list(tags)
+        self.count = 0
+        self.ended = {}
+        self.engine.add(self.step)
+
+    def counting(self):
+        ctl = self.ctl
+        header = ctl.tx_inf["cplh"] or ctl.tx_consumed["cplh"] < ctl.tx_init["cplh"] + ctl.tx_released["cplh"]
+        return bool(ctl.tx_ready.last) and header
+
+    def step(self, _cycle):
+        if self.counting():
+            self.count += 1
+        waiting = []
+        for tag in self.waiting:
+            if self.catcher.done(tag):
+                self.ended[tag] = self.count
+            else:
+                waiting.append(tag)
+        self.waiting = waiting
+
+    def stop(self):
+        self.engine.hooks.remove(self.step)
+
+
 @case("test_link_down_full_tags", timeout_us=30000)
 class LinkDownFullTags(ReadBase):
     """Link B drops with every tag in use, a full crossing queue and a posted backlog at egress A:
@@ -593,3 +627,4 @@ class LinkDownMidCompletion(ReadBase):
         moved = {Err(typ).name: after[typ] - before[typ] for typ in range(12) if after[typ] != before[typ]}
         assert moved == {"LINK_DOWN": 2}, f"side B counted {moved}, two link-down errors expected"
         self.finish()
+
