@@ -38,6 +38,7 @@ SIM_TESTS := test_smoke test_reset test_regs test_linkdown test_atomics_protocol
 # Tests that also run at both ends of every parameter range. Each must read CAPS or the
 # build parameters, so it exercises the end it runs at.
 ENDS_TESTS := SmokeTest test_posted_random_mix test_full_tags_posted_flow test_link_down_full_tags \
+  test_link_down_full_tags_behind_local_completion \
   test_lookup_window test_all_windows test_lock_table_capacity test_sync_last_bytes test_sync_hot_address \
   test_atomic_containment_full_tables test_atomic_containment_pending_writes \
   test_atomic_containment_pending_writes_backlog test_atomic_orphan_read_far_drop \

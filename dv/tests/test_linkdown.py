@@ -1,13 +1,14 @@
 """Link-down containment on either side."""
 
 from env.controller import Policy
-from model import Err, Kind, Tlp, mem_read
+from model import Err, Kind, Tlp, mem_read, mem_write
 from model.regs import REG_ERR_COUNT, REG_ERR_STATUS, REG_ID, REG_STATUS
 from model.tlp import CPL_CA, CPL_SC, FMT_3DW_DATA, TYPE_CPL
 from bench import FAR, HOST_ID, SIDES, case, random_bytes
 from responders import CompletionCatcher
 from test_atomics import AtomicBase, DIRECT, FABRIC, LINE
 from test_atomics_errors import ErrorBase
+from test_long_tlps import set_mps
 from test_posted import WIN_OFFSET, PostedBase
 from test_reads import WIN_OFFSET as READ_OFFSET
 from test_reads import ReadBase
@@ -628,3 +629,114 @@ class LinkDownMidCompletion(ReadBase):
         assert moved == {"LINK_DOWN": 2}, f"side B counted {moved}, two link-down errors expected"
         self.finish()
 
+
+@case("test_link_down_full_tags_behind_local_completion", timeout_us=60000)
+class LinkDownFullTagsBehindLocalCompletion(AtomicBase):
+    """Host A holds a native FetchAdd on every lock entry, N_LOCK / 2 Swaps and reads parked
+    behind them and N_TAG reads of other lines, so the tag table is full and N_LOCK reads wait for
+    a tag. Host B answers none. Host A (Max_Payload_Size 4096) then reads 4 KiB of BAR4, and link
+    B drops in the cycle after the first beat of that read's single completion has left on TX A,
+    which is always ready with infinite completion credit. The completion leaves whole, and every
+    request toward B ends with Completer Abort within 400 counted cycles of the drop."""
+
+    host_options = {"a": {"max_read_req": 5}, "b": {"atomic_req": True}}
+
+    async def scenario(self):
+        n_tag = self.env.params.n_tag
+        entries = min(await self.lock_entries(), n_tag)
+        total = entries + entries // 2 + n_tag
+        await self.setup(hold=True, hold_atomics=True, tags=list(range(32, 32 + total + 1)))
+        far_host = self.far_hosts["a"]
+        catcher = self.catchers["a"]
+        ctl_a, ctl_b = self.env.ctl["a"], self.env.ctl["b"]
+
+        # known content for the local read
+        content = random_bytes(self.rng, 4096)
+        for offset in range(0, 4096, 512):
+            self.send("a", mem_write(self.bar("a", 4) + offset, content[offset:offset + 512], HOST_ID), bar=4)
+        await self.quiet()
+        set_mps(self, "a", 5)
+        await self.cycles(8)
+
+        # full lock table, parked requests, full tag table and reads waiting for a tag
+        atomics = [self.issue(DIRECT, LINE * index, Kind.FETCHADD, amount(1)) for index in range(entries)]
+        parked = []
+        for index in range(entries // 2):
+            if index % 2:
+                parked.append(self.issue(DIRECT, LINE * index + 8, Kind.SWAP, random_bytes(self.rng, 8)))
+            else:
+                parked.append(self.read(DIRECT, LINE * index + 16, 8))
+        reads = []
+        for index in range(n_tag):
+            dwords = self.rng.randint(1, 16)
+            start = self.rng.randint(0, 16 - dwords)
+            reads.append(self.read(DIRECT, LINE * (entries + index) + 4 * start, 4 * dwords))
+        outstanding = n_tag - entries
+        ok = await self.env.engine.wait_until(
+            lambda: len(far_host.atomics) >= entries and len(far_host.reads) >= outstanding, 60000)
+        assert ok, (f"{len(far_host.atomics)} atomics and {len(far_host.reads)} reads reached host B, "
+                    f"{entries} and {outstanding} expected")
+        await self.cycles(400)
+        leaked = len(far_host.atomics) - entries + len(far_host.reads) - outstanding
+        assert leaked == 0, f"{leaked} parked or waiting requests left with every tag in use"
+        assert ctl_a.rx_idle_now(), "RX A still holds requests of host A"
+
+        # link B low in the cycle after the local completion's first beat
+        local = self.tag()
+        self.send("a", mem_read(self.bar("a", 4), 4096, HOST_ID, local), bar=4)
+
+        def first_beat():
+            item = ctl_a.tx_open
+            if item is None or item.start_cycle != self.cycle:
+                return False
+            header = Tlp.from_words(item.words[:4])
+            return header.is_cpl and header.tag == local
+
+        ok = await self.env.engine.wait_until(first_beat, 5000)
+        assert ok, "the 4 KiB completion of BAR4 never started on TX A"
+        began = self.cycle
+        ctl_b.set_link(0)
+        tags = atomics + parked + reads
+        clock = DropClock(self, "a", catcher, tags)
+        await self.env.engine.wait_until(lambda: not clock.waiting, 20 * CONTAINMENT)
+        clock.stop()
+        dropped = ctl_b.link_down_cycle
+        assert dropped == began + 1, f"link B fell in cycle {dropped}, the completion began in cycle {began}"
+
+        groups = (("FetchAdds", atomics), ("parked", parked), ("reads", reads[:outstanding]),
+                  ("waiting", reads[outstanding:]))
+        last = {name: max((clock.ended[tag] for tag in group if tag in clock.ended), default=None)
+                for name, group in groups}
+        local_end = catcher.got[local][-1][1] - dropped + 1 if catcher.got[local] else None
+        final = max(clock.ended.values()) if clock.ended else None
+        self.log.info("CONTAINMENT %d tags, %d lock entries, %d parked, %d waiting for a tag, 4 KiB local "
+                      "completion: %d of %d ended, last %s counted cycles after the drop, last by group %s, "
+                      "local completion's last beat in cycle %s of the drop", n_tag, entries, entries // 2, entries,
+                      len(clock.ended), len(tags), final, last, local_end)
+
+        missing = len(clock.waiting)
+        assert not missing, f"{missing} of {len(tags)} requests never ended after the link drop"
+        data, good = catcher.data(local)
+        assert good and len(catcher.got[local]) == 1 and data == content, \
+            f"the 4 KiB read of BAR4 got {len(catcher.got[local])} completions, status {catcher.status(local)}"
+        statuses = {catcher.status(tag) for tag in tags}
+        assert statuses == {CPL_CA}, f"statuses after the link drop: {statuses}"
+        assert final <= CONTAINMENT, \
+            f"last abort {final} counted cycles after the link drop, " \
+            f"{sum(end <= CONTAINMENT for end in clock.ended.values())} of {len(tags)} within {CONTAINMENT}"
+
+        # link B back, and the FetchAdds that host B ran counted in its memory
+        far_host.reads.clear()
+        far_host.atomics.clear()
+        for index in range(entries):
+            self.expect("a", DIRECT, LINE * index, Kind.FETCHADD, amount(1))
+        await self.env.quiesce(timeout=50000, credits=False)
+        ctl_b.set_link(1)
+        far_host.hold = far_host.hold_atomics = False
+        await self.cycles(300)
+        again = self.issue(DIRECT, 0, Kind.FETCHADD, amount(5))
+        await self.wait([again])
+        self.check_old(again, self.expect("a", DIRECT, 0, Kind.FETCHADD, amount(5)))
+        await self.quiet(credits=False, timeout=60000)
+        self.check_far_memory()
+        self.finish()
