@@ -125,8 +125,8 @@ results of the latest runs are in the README.
    * - R3-2
      - At 512 tags the aborts of a full table take about 256 beats, and a local completion of 4 KiB that the egress has begun leaves first, which adds up to 64 beats. Four queued rewriter completions were read as possibly 4 KiB each.
      - high, target
-     - Stated that the rewriter's queued completions are of at most 512 bytes and that only a local completion already begun leaves ahead of the aborts. The case with a 4 KiB local completion in progress at 512 tags is not tested, and is listed in the known issues.
-     - none yet
+     - Stated that the rewriter's queued completions are of at most 512 bytes and that only a local completion already begun leaves ahead of the aborts. Requests still waiting for a tag at the drop share the two aborts per cycle with the outstanding tags, so the 608 aborts of the full tables take 304 beats behind the 64 of the local completion.
+     - ``test_link_down_full_tags_behind_local_completion`` (default and both ends), ``test_far_drop_parked_behind_local_completion``, unit test ``test_far_down_waiting_requests_share_abort_rate``
    * - R3-3
      - The requester's root port advertises finite completion credit and returns it slowly, so the 400 cycles pass with TX ready high and few aborts sent.
      - medium, target
