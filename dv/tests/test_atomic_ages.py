@@ -4,6 +4,7 @@ import dataclasses
 
 import cocotb
 
+from env.controller import Policy
 from model import CYCLES_PER_US, Kind
 from model.regs import REG_CPL_TIMEOUT, REG_STATUS
 from model.tlp import CPL_CA
@@ -334,3 +335,108 @@ class AtomicTrackerWaitTimeout(AgeBase):
         while True:
             await far_host.release(predicate=lambda candidate: candidate.tlp.addr != target)
             await self.cycles(1)
+
+
+@case("test_atomic_full_table_timeouts", timeout_us=60000)
+class AtomicFullTableTimeouts(AgeBase):
+    """As many emulated atomics as CAPS gives lock entries, FetchAdd-64, Swap-32 and CAS-64 on a
+    line each, arrive two per beat at a 2 us and then a 3 us timeout. Egress B takes nothing from
+    the cycle after the last read until every atomic has ended, and host B answers every read 4 to
+    8 cycles after that cycle, so the data of all of them arrives and no write can leave. Every
+    atomic ends with Completer Abort, and the k-th of them to end starts at most k cycles past nine
+    eighths of the period plus 64 cycles after its own last dword. From run to run the first
+    request moves through eight phases of the timeout tick."""
+
+    timeouts = (2, 3)
+    phases = 8
+    mix = ((Kind.FETCHADD, 8), (Kind.SWAP, 4), (Kind.CAS, 8))
+
+    async def scenario(self):
+        entries = await self.lock_entries()
+        await self.setup(hold=True)
+        problems = []
+        worst = {}
+        for period_us in self.timeouts:
+            await self.reg_write("a", REG_CPL_TIMEOUT, period_us)
+            period = period_us * CYCLES_PER_US
+            # Each run starts a whole number of periods after the anchor plus its own offset, so it
+            # meets the tick at a phase of its own wherever the tick counter stands.
+            anchor = self.cycle
+            for phase in range(self.phases):
+                offset = phase * period // (8 * self.phases)
+                start = anchor + offset
+                while start <= self.cycle:
+                    start += period
+                await self.cycles(start - self.cycle)
+                what = f"CPL_TIMEOUT {period_us} us, phase offset {offset}"
+                late, rank, found = await self.run_once(0x1000 * (len(worst) % 16), entries, period_us, what)
+                worst[(period_us, offset)] = (late, rank)
+                problems += found
+        await self.reg_write("a", REG_CPL_TIMEOUT, 50000)
+        self.check_far_memory()
+        self.finish()
+        for (period_us, offset), (late, rank) in worst.items():
+            self.log.info("LATENESS %d lock entries, CPL_TIMEOUT %d us, phase %d: worst %d cycles past the bound, "
+                          "k %d", entries, period_us, offset, late, rank)
+        assert not problems, f"{len(problems)} atomics ended wrongly, first: {problems[0]}"
+
+    async def run_once(self, base, entries, period_us, what):
+        far_host = self.far_hosts["a"]
+        catcher = self.catchers["a"]
+        ctl_b = self.env.ctl["b"]
+        shadow = self.shadow_of("a", FABRIC)
+        sent = []
+        for index in range(entries):
+            kind, size = self.mix[index % len(self.mix)]
+            offset = base + LINE * index
+            # a CAS that misses writes nothing and would end with its data
+            payload = operands(self.rng, kind, size, shadow[offset:offset + size], hit=True)
+            tag = self.tag()
+            item = self.send("a", self.atomic_tlp("a", FABRIC, offset, kind, payload, tag), bar=2)
+            sent.append((tag, item, f"{kind.name}-{8 * size} at {offset:#x}"))
+        await self.sent(*(item for _, item, _ in sent))
+        span = sent[-1][1].end_cycle - sent[0][1].start_cycle + 1
+        assert span == (entries + 1) // 2, f"{what}: {entries} atomics took {span} cycles on RX A"
+
+        ok = await self.env.engine.wait_until(lambda: len(far_host.reads) >= entries, 2000)
+        assert ok, f"{what}: {len(far_host.reads)} of {entries} reads reached host B"
+        ctl_b.tx_backpressure = Policy(self.rng, 1.0, 1)
+        answerer = cocotb.start_soon(self.answer_reads(far_host))
+        await self.wait([tag for tag, _, _ in sent], timeout=latest_abort(period_us) + 1000)
+
+        # the k-th abort may start k cycles past its own bound
+        period = period_us * CYCLES_PER_US
+        ends = sorted((catcher.got[tag][0][1], catcher.got[tag][0][1] - item.end_cycle, tag, name)
+                      for tag, item, name in sent)
+        problems = []
+        worst = None
+        for rank, (_, waited, tag, name) in enumerate(ends, start=1):
+            status, _, _ = self.result(tag)
+            late = waited - latest_abort(period_us)
+            if worst is None or late > worst[0]:
+                worst = (late, rank)
+            if status != CPL_CA or waited < period - 8 or late > rank:
+                problems.append(f"{what}: {name} ended {rank} of {entries} with status {status} {waited} cycles "
+                                f"after its last dword, {late} past the bound")
+        self.log.info("%s: Completer Aborts %d to %d cycles after the requests, worst %d cycles past the bound "
+                      "at k %d", what, min(end[1] for end in ends), max(end[1] for end in ends), *worst)
+        for problem in problems[:4]:
+            self.log.error(problem)
+
+        # the model's verdict waits for the end, so every phase is measured
+        ctl_b.tx_backpressure = Policy(self.rng, 0.0, 1)
+        answerer.cancel()
+        await self.env.quiesce(timeout=40000)
+        self.adopt_far_memory(base, LINE * entries)
+        far_host.reads.clear()
+        far_host.writes.clear()
+        return *worst, problems
+
+    async def answer_reads(self, far_host):
+        """Host B answers every read 4 to 8 cycles from now."""
+        due = sorted((self.cycle + self.rng.randint(4, 8), index) for index in range(len(far_host.reads)))
+        for cycle, index in due:
+            if cycle > self.cycle:
+                await self.cycles(cycle - self.cycle)
+            pending = far_host.reads[index]
+            await far_host.release(predicate=lambda candidate: candidate is pending)
