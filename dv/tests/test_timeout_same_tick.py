@@ -124,11 +124,12 @@ class SameTickReadTimeouts(TimeoutBase):
 @case("test_same_tick_mixed_timeouts", timeout_us=120000)
 class SameTickMixedTimeouts(AgeBase):
     """At a 2 us timeout host A sends N_LOCK atomics to distinct lines through the fabric-only window,
-    each followed by a 64-byte read of another line, two TLPs per beat. Host B answers the atomics'
-    reads 4 to 8 cycles after they leave and never the plain reads, and TX B takes nothing once
-    every atomic's read has left, so no write can leave. The k-th request to end, atomic or read,
-    starts its Completer Abort at most k cycles past its bound. Three rounds start a third of a
-    tick apart."""
+    each followed by a 64-byte read of another line, two TLPs per beat. In every second round half
+    as many Swaps of the same lines follow and park. Host B answers the first atomics' reads 4 to 8
+    cycles after they leave and never the plain reads, and TX B takes nothing once every first
+    atomic's read has left, so no write can leave. The k-th request to end, atomic or read, starts
+    its Completer Abort at most k cycles past its bound. The rounds step through three phases a
+    third of a tick apart."""
 
     period_us = 2
     phases = 3
@@ -136,7 +137,7 @@ class SameTickMixedTimeouts(AgeBase):
 
     async def scenario(self):
         entries = await self.lock_entries()
-        await self.setup(hold=True, tags=list(range(128, 128 + 2 * entries + 64)))
+        await self.setup(hold=True, tags=list(range(128, 128 + 3 * entries + 64)))
         await self.reg_write("a", REG_CPL_TIMEOUT, self.period_us)
         far_host = self.far_hosts["a"]
         ctl_b = self.env.ctl["b"]
@@ -144,34 +145,45 @@ class SameTickMixedTimeouts(AgeBase):
         tick = period // 8
         anchor = self.cycle
         problems = []
-        for phase in range(self.phases):
-            base = 0x4000 * phase
+        for number, (phase, parking) in enumerate((phase, parking) for phase in range(self.phases)
+                                                  for parking in (False, True)):
+            base = 0x2000 * number
+            name = f"phase {phase}{', parked Swaps' if parking else ''}"
             await to_phase(self, anchor + phase * tick // self.phases, tick)
-            atomics, reads, items = [], [], {}
+            atomics, reads, parked, items = [], [], [], {}
             targets = set()
             for index in range(entries):
                 kind, size = self.kinds[index % len(self.kinds)]
                 offset = base + LINE * index
                 tag = self.tag()
-                tlp = self.atomic_tlp("a", FABRIC, offset, kind, operands(self.rng, kind, size), tag)
+                # every CAS compares equal, so every atomic needs its write
+                old = self.shadow_of("a", FABRIC)[offset:offset + size]
+                tlp = self.atomic_tlp("a", FABRIC, offset, kind, operands(self.rng, kind, size, old, hit=True), tag)
                 items[tag] = self.send("a", tlp, bar=2)
                 atomics.append(tag)
                 targets.add(self.far_address("a", FABRIC, offset))
                 read = self.tag()
-                items[read] = self.send("a", self.window_read_tlp("a", 0x40_0000 + base + 0x2000 + LINE * index,
+                items[read] = self.send("a", self.window_read_tlp("a", 0x40_0000 + base + 0x1000 + LINE * index,
                                                                   64, read), bar=2)
                 reads.append(read)
+            for index in range(entries // 2 if parking else 0):
+                tag = self.tag()
+                tlp = self.atomic_tlp("a", FABRIC, base + LINE * index + 8, Kind.SWAP, operands(self.rng, Kind.SWAP, 8),
+                                      tag)
+                items[tag] = self.send("a", tlp, bar=2)
+                parked.append(tag)
 
             # TX B stops once every atomic's read has left, and host B then answers them
             ok = await self.env.engine.wait_until(
                 lambda: sum(1 for pending in far_host.reads if pending.tlp.addr in targets) >= entries, 4000)
-            assert ok, f"phase {phase}: not every atomic's read reached host B"
+            assert ok, f"{name}: not every atomic's read reached host B"
             ctl_b.tx_backpressure = Policy(self.rng, 1.0, 1)
             answerer = cocotb.start_soon(self.answer(targets, self.cycle))
-            tags = atomics + reads
-            labels = {tag: "atomic" if tag in atomics else "read" for tag in tags}
+            tags = atomics + reads + parked
+            labels = {tag: "atomic" for tag in atomics} | {tag: "read" for tag in reads} | \
+                {tag: "parked Swap" for tag in parked}
             await self.sent(*items.values())
-            hook = watch_bounds(self, self.catchers["a"], items, period, f"phase {phase}", labels)
+            hook = watch_bounds(self, self.catchers["a"], items, period, name, labels)
             await self.wait(tags, timeout=2 * period)
             self.env.engine.hooks.remove(hook)
             ctl_b.tx_backpressure = Policy(self.rng, 0.0, 1)
@@ -181,7 +193,7 @@ class SameTickMixedTimeouts(AgeBase):
             entries_ended = []
             for tag in tags:
                 got = catcher.got[tag]
-                what = f"phase {phase}: {'atomic' if tag in atomics else 'read'} tag {tag}"
+                what = f"{name}: {labels[tag]} tag {tag}"
                 if [cpl.status for cpl, _ in got] != [CPL_CA]:
                     problems.append(f"{what} ended with {[str(cpl) for cpl, _ in got]}")
                     self.log.error(problems[-1])
@@ -190,10 +202,10 @@ class SameTickMixedTimeouts(AgeBase):
             worst, latest, found = lateness(entries_ended, period)
             arrivals = [item.end_cycle for item in items.values()]
             ends = [ended for _, _, ended in entries_ended]
-            self.log.info("phase %d: %d atomics and %d reads arrived over %d cycles from cycle %d and ended over %d "
-                          "cycles, at most %d cycles past the bound, least room %d cycles past it as the %dth to end "
-                          "(%s)", phase, len(atomics), len(reads), max(arrivals) - min(arrivals), min(arrivals),
-                          max(ends) - min(ends), latest, *worst)
+            self.log.info("%s: %d atomics, %d reads and %d parked Swaps arrived over %d cycles from cycle %d and ended "
+                          "over %d cycles, at most %d cycles past the bound, least room %d cycles past it as the %dth "
+                          "to end (%s)", name, len(atomics), len(reads), len(parked), max(arrivals) - min(arrivals),
+                          min(arrivals), max(ends) - min(ends), latest, *worst)
             problems += found
             for problem in found:
                 self.log.error(problem)
@@ -201,7 +213,7 @@ class SameTickMixedTimeouts(AgeBase):
             # late completions of the plain reads free their tags
             await far_host.release()
             await self.quiet(credits=False)
-            self.adopt_far_memory(base, LINE * entries)
+            self.adopt_far_memory(base, 0x2000)
             far_host.reads.clear()
             far_host.writes.clear()
         await self.reg_write("a", REG_CPL_TIMEOUT, 50000)
