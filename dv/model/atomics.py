@@ -349,7 +349,9 @@ class AtomicModel:
         request.tag = tag
         request.tag_held = True
         request.issued_cycle = self.now
-        request.finished = False
+        # an emulated atomic whose read leaves after its timeout has already ended without a write,
+        # so it holds no lock entry
+        request.finished = mode == Mode.EMULATED and request.terminal_cause == "timeout"
 
     def tx_atomic(self, side: int, tlp: Tlp):
         """An AtomicOp sent on `side`, which must be the native form of an atomic of the other host."""

@@ -683,6 +683,28 @@ def test_parked_atomic_sent_after_its_timeout():
     assert model.finish(1200) == []
 
 
+def test_emulated_atomic_sent_after_its_timeout_holds_no_lock_entry():
+    """A parked emulated atomic that times out has ended without a write, so its read, sent once
+    its line is free, takes no lock entry from the atomics that follow."""
+    model = make_model(n_lock=2)
+    model.write_reg(0, 0x0010, 1)
+    first = fetchadd(0x40, 1, 1, window=FABRIC_WINDOW)
+    parked = fetchadd(0x48, 2, 2, window=FABRIC_WINDOW)
+    model.rx(0, first, BAR_WINDOWS, cycle=1)
+    model.rx(0, parked, BAR_WINDOWS, cycle=2)
+    read = far_read(0x40, 7)
+    model.tx(1, read, cycle=10)
+    model.tx(0, atomic_cpl(first, None, status=CPL_CA), cycle=560)
+    model.tx(0, atomic_cpl(parked, None, status=CPL_CA), cycle=561)
+    model.tx(1, far_read(0x48, 8), cycle=600)
+    later = [fetchadd(0x80 + 0x40 * index, 1, 4 + index, window=FABRIC_WINDOW) for index in range(2)]
+    for index, request in enumerate(later):
+        model.rx(0, request, BAR_WINDOWS, cycle=610 + index)
+    for index in range(2):
+        model.tx(1, far_read(0x80 + 0x40 * index, 9 + index), cycle=620 + index)
+    assert not [text for text in model.errors if "hold lock entries" in text]
+
+
 def test_forgotten_bytes_are_never_learned():
     model = make_model(native=True)
     model.atomics.forget(1, TARGET + 0xC0, 8)
