@@ -8,7 +8,7 @@ from model import CYCLES_PER_US, Kind
 from model.regs import REG_CPL_TIMEOUT
 from model.tlp import CPL_CA
 from bench import case
-from test_atomics import DIRECT, FABRIC, LINE, operands
+from test_atomics import DIRECT, FABRIC, LINE, OFFSET_OF, operands
 from test_atomic_ages import AgeBase
 from test_timeout import TimeoutBase
 
@@ -163,8 +163,8 @@ class SameTickMixedTimeouts(AgeBase):
                 atomics.append(tag)
                 targets.add(self.far_address("a", FABRIC, offset))
                 read = self.tag()
-                items[read] = self.send("a", self.window_read_tlp("a", 0x40_0000 + base + 0x1000 + LINE * index,
-                                                                  64, read), bar=2)
+                where = OFFSET_OF[DIRECT] + base + 0x1000 + LINE * index
+                items[read] = self.send("a", self.window_read_tlp("a", where, 64, read), bar=2)
                 reads.append(read)
             for index in range(entries // 2 if parking else 0):
                 tag = self.tag()
