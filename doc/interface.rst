@@ -1151,5 +1151,5 @@ completion timeout is logged in the first cycle in which the completion checks
 leave a slot free, so a far host that sends a logged completion (bad,
 unexpected or poisoned) in both slots of every beat delays timeout logs until
 it stops. The Completer Abort of the request does not wait for its log unless
-at least 65,535 timeout logs are already waiting. The error MSI-X request is
+at least 65,534 timeout logs are already waiting. The error MSI-X request is
 raised while any unmasked status bit is set.

@@ -120,6 +120,12 @@ Top-level tests
    * - N_TAG + 68 one-dword reads that host B never answers at 2 us, the last 68 sent at once or 300 to 900 cycles later, so they wait for a tag until they expire: every Completer Abort inside the timeout window, and no checker fires
      - ``test_tag_wait_timeouts``
      -
+   * - N_LOCK emulated atomics to distinct lines, two per beat, expire together in the atomic engine with their writes held by TX B, at 2 and 3 us and eight phases of the tick: every one ends with Completer Abort and the k-th to end starts at most k cycles past its bound
+     - ``test_atomic_full_table_timeouts``
+     -
+   * - N_TAG reads that host B never answers, and N_LOCK emulated atomics each followed by a read, expire at one tick, in three phases: the k-th to end starts at most k cycles past its bound and no checker fires
+     - ``test_same_tick_read_timeouts``, ``test_same_tick_mixed_timeouts``
+     -
    * - Link-down containment with a full tag table within 400 cycles (DR10)
      - ``test_link_down_full_tags``
      - ``top.link.event``
@@ -168,6 +174,12 @@ Top-level tests
    * - Host A fills the tag table with N_TAG / 2 reads of 1 KiB. With TX A not ready, host B answers every first piece and holds every second one, then link B drops and TX A is ready from then on. Every read gets at most its first 512 bytes and one Completer Abort within 400 counted cycles of the drop
      - ``test_drop_partial_reads_full_table``
      -
+   * - A native FetchAdd holds every lock entry, N_LOCK / 2 requests park behind them and N_TAG reads fill the tag table, so N_LOCK reads wait for a tag. Link B drops in the cycle after the first beat of a 4 KiB BAR4 completion has left on TX A. The completion leaves whole and every request ends with Completer Abort within 400 counted cycles (R3-2)
+     - ``test_link_down_full_tags_behind_local_completion``
+     - ``top.link.event``
+   * - Every lock entry holds an emulated FetchAdd, same-line requests park and reads wait for a tag, with the FetchAdds' reads outstanding or themselves waiting for a tag; and a full table with 95 same-line requests parked or queued behind the side queue, behind a 4 KiB local completion. Every request ends within 400 counted cycles
+     - ``test_far_drop_engine_and_tag_wait``, ``test_far_drop_parked_behind_local_completion``
+     - ``top.link.event``
    * - Link A drops while TX A holds a 184- or 512-byte write from host B open, 0 to 8 cycles after its first beat, for 1 to 60 cycles, with the source stalled in some rounds and TX ready low for 12 cycles after some short drops. The write ends normally within three cycles of the drop or with nullify, is still open at no point of a long drop, never lands, and a later write lands whole
      - ``test_egress_drop_open_write``
      - ``top.tx.nullified``
@@ -576,6 +588,14 @@ works the end it runs at.
      - the 512-byte writes wrap at the end of the memory of ``SYNC_KIB``
    * - ``test_drop_partial_reads_full_table``
      - 16 or 256 reads of 1 KiB fill the 32 or 512 tags
+   * - ``test_link_down_full_tags_behind_local_completion``
+     - 32 or 512 reads fill the tags behind 8 or 64 native FetchAdds, and 8 or 64 reads wait for a tag
+   * - ``test_far_drop_engine_and_tag_wait``, ``test_far_drop_parked_behind_local_completion``
+     - the tag table and 8 or 64 lock entries full, parked requests from ``CAPS``
+   * - ``test_atomic_full_table_timeouts``
+     - 8 or 64 emulated atomics, one per lock entry
+   * - ``test_same_tick_read_timeouts``, ``test_same_tick_mixed_timeouts``
+     - 32 or 512 reads, and 8 or 64 atomics
 
 The lock table and the synchronization memory add their tests at 8 and 64
 lock entries and at 16 and 256 KiB to the same list.

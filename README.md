@@ -383,11 +383,12 @@ the cycle after its expiring tick. That is the tracker's share of the
 specification's 64 cycles, once the cycles before a read starts to age, the
 way to the TX port, the rows of an earlier piece and up to four engine
 completions in the rewriter have taken theirs. A cycle that ends another
-request that expired at the same or an earlier tick is not counted. The
-top-level `a_completion_in_time` checks the whole 9T/8 + 64 cycles. The
-worst cases and run times of the formal description were measured on the
-tracker before its end picker, and all ten tracker proofs pass on the
-release tracker (`make formal`).
+request, of the tracker or the atomic engine, that expired at the same or an
+earlier tick is not counted. `a_completion_in_time` checks the whole
+9T/8 + 64 cycles from the cycle a request entered the crossing queue, with
+the same credit. The worst cases and run times of the formal description
+were measured on the tracker before its end picker, and all ten tracker
+proofs pass on the current tracker (`make formal`).
 
 The protocol model passed all 24 of its runs (`make model`, 18 minutes on one
 thread under load) after the synchronization memory's full writes began to
@@ -465,11 +466,32 @@ Each line gives the issue and its reason.
   a timed-out atomic's write or its absence, and a bridge that drops a write
   that it had numbered would not be caught at the top level. The engine's
   checker asserts that no write is offered after its atomic timed out.
-- The atomic engine's completion queue answers a timed-out slot behind its
-  head about once every three to four cycles, which fits the 64 cycles of the
-  timeout window but is not the one per cycle of the tracker. The queue's own
-  bench does not drive its abort lane, which only the request-path tests
-  reach.
+- An expired head of the atomic engine's completion queue that has no work
+  for the abort lane pops at two per three cycles, because the next word of
+  the head is read only after an odd slot leaves. At 64 lock entries this
+  cannot push an atomic past the timeout bound (it would take about 100 heads
+  expiring at one tick), and no test shows a failure. The queue's own bench
+  does not drive its abort lane, which only the request-path tests reach.
+- While both abort lanes of the tracker are busy, a request that ends without
+  a tag leaves every other cycle, in the slot that one lane gives up, so the
+  total stays at two aborts per cycle. A slot given up when the splitter's
+  abort does not come after all (its requester went down, or a piece issued
+  in that cycle) is lost, and a lane that drops an orphaned tag holds its slot
+  for that cycle. Tags that are mostly even or mostly odd drain their lane at
+  one per cycle, at most N_TAG/2 cycles.
+- The tracker's checkers `a_completion_in_time` and `a_trk_end_by_bound`
+  count from the cycle a request entered the crossing queue and assume that
+  it got there 8 cycles after its last dword. A request that gets there
+  sooner is held to a bound up to that many cycles stricter than the
+  specification's.
+- The reference model checks the link-down bound one cycle more leniently
+  than the top-level tests that count it (it does not count the cycle in
+  which the abort is sent), and its timeout check gives every request as many
+  cycles of slack as there were requests accepted within one tick period, in
+  whatever order they end. The k-th-to-end rule of the timeout and the 400
+  cycles are enforced by the tests that count them
+  (`test_atomic_full_table_timeouts`, `test_same_tick_*`,
+  `test_link_down_full_tags_behind_local_completion`, `test_far_drop_*`).
 - The controller model of the testbench accepts a TLP that starts up to 3
   cycles after `link_up` falls and discards it, because the bridge sees the
   drop through registers. When a drop is shorter than that and the link is
@@ -502,7 +524,7 @@ Each line gives the issue and its reason.
   they make.
 - The lock-stage proofs are bounded, at depth 13 with up to 11 requests and
   at depth 14 with 3.
-- A timeout abort waits for its log only once 65,535 timeout logs of one
+- A timeout abort waits for its log only once 65,534 timeout logs of one
   source are pending (stated in the interface specification).
 - A write to `ERR_STATUS`, `ERR_FIRST` or `ERR_COUNT` takes effect when it
   leaves the local posted FIFO, so an error of a TLP that arrived just behind
@@ -563,9 +585,6 @@ Each line gives the issue and its reason.
 - The two egress proofs take 638 s to 1,252 s each (`make formal`), against
   150 s at the earlier bound of 9 beats, because local completions of up to 4096
   bytes are now in their reach. The proof time limit is 2,400 s.
-- Three cases of the link-down bound from the design review ("Design
-  review", R3-2, R3-3 and R3-5) have no test: a full table of 512 tags with a
-  local completion of 4 KiB already begun at the drop, which can add up to
-  64 beats to the 336 cycles measured without one, a requester whose root
-  port returns completion credit slowly, and a zero-length read cut short by
-  a drop.
+- Two cases of the link-down bound from the design review ("Design review",
+  R3-3 and R3-5) have no test: a requester whose root port returns
+  completion credit slowly, and a zero-length read cut short by a drop.
