@@ -149,8 +149,21 @@ Completer Abort, so it never waits for the stage ahead of it. An entry that time
 holds its old value is read from the entry RAM into the late register in a cycle when the ALU
 does not read, and leaves through the same exit, because the stages may be full of atomics
 that wait for the egress. The exit takes one atomic per cycle, in the order result, sum, ALU
-and late register, shares the lock release with the write (the write goes first), and hands the
-atomic's record to the completion queue, which answers it without a slot.
+and late register, and hands the atomic's record to the completion queue, which answers it
+without a slot. It waits for nothing but the queue's ready, because it does not use the lock
+release. It marks the atomic's entry instead, and the release follows in a later cycle in which
+no write is numbered, as for a read that ended. An atomic that writes nothing (a failed CAS or
+poisoned data) and has timed out in the result stage also takes the exit.
+
+Atomics that time out together must leave at one per cycle, because the specification lets
+the n-th of them end only n cycles late. Every step of the exit therefore takes a new atomic in
+the cycle in which the last one leaves. The completion queue keeps the exit's atomics in two
+registers in front of its output stage, with a registered ready that says there is room for one
+more after this cycle. The late register is read for in every cycle in which that ready is
+high, also while it still holds an atomic. The data lands in the next cycle if the register is
+free or its atomic leaves then, and is dropped and read again otherwise. Each timed-out entry
+still goes through the ALU as well, whenever the stages have room, so with the egress held
+the entries drain through the ALU and the late register together at one per cycle.
 
 The result goes to the far egress's atomic port as a posted write of the operand size, every
 byte enabled, with the bridge's requester ID on the far side, tag 0, the request's TC and
@@ -164,7 +177,7 @@ which passes through the engine as a wire. The engine releases the lock entry on
 ``rel_lck_valid[1]`` one cycle later, from a flop. The release only has to come after the
 numbering, because the next atomic of the line is stamped when its read issues, so the later
 release costs that atomic a cycle and changes no order. A failed CAS and poisoned read data
-write nothing and release in the same way.
+write nothing and release in the same way, unless they have timed out.
 
 After the release the atomic waits in the completion queue (``edy_atomic_cplq``), which
 holds one entry per lock entry. Its order is the order of the write numbers, which is the
@@ -182,16 +195,21 @@ egress has sent number 41.
 
 A slot can time out while the head ahead of it still waits for its write, because the
 writes are numbered in the order the results are ready, not the order the atomics arrived.
-The abort lane answers such a slot at once. It picks the lowest timed-out slot behind the
-head that is neither orphaned nor aborted by the far side's drop, and reads the slot's word
-from the RAM, or takes it from the even register if its partner has not come. The read goes
-out only while the head's word is held, and the head does not leave in that cycle, so no
-head read is owed then and the port's select comes from flops. The lane then sends a
-Completer Abort without data. The slot is marked answered and stays in the queue, so the
-order of the others is kept, and when it reaches the head it leaves without a completion.
-A slot that becomes the head while the lane works on it is left to the head, which answers
-it in the same way. The output stage takes the engine's aborts first, then the lane, then
-the head.
+The abort lane answers such a slot at once. It picks the lowest word that holds a timed-out
+slot behind the head, neither orphaned nor aborted by the far side's drop, and reads the word
+from the RAM, or takes its even slot from the even register if the partner has not come. The
+read goes out only while the head's word is held. The head does not leave in that cycle or in
+the next, when the word lands, so no head read is owed then, the port's select comes from
+flops, and a slot that lands is never the head. The lane picks its next word as a read goes
+out, so it can read a word in every cycle. A word lands in the lane's answer register if that
+is empty after the cycle's answer, and is otherwise dropped and picked again later. The lane
+sends a Completer Abort without data for each timed-out half of the word, one per cycle, so
+timed-out slots are answered at one per cycle, also when every word holds only one of them
+(timed-out slots alternating with live ones). Each slot is marked answered and stays in the queue,
+so the order of the others is kept, and when it reaches the head it leaves without a
+completion. The head does not leave while the lane holds an answer. A slot that becomes the
+head before its word lands is left to the head, which answers it in the same way. The output
+stage takes the engine's aborts first, then the lane, then the head.
 
 For example, FetchAdd X reads its line slowly and FetchAdd Y, sent 250 cycles later to another
 line, is answered at once. Y's write is numbered first and Y is the head. If the far egress
@@ -337,8 +355,9 @@ Ports
    * - ``atm_trk_log``, ``trk_atm_log_ok``
      - out, in
      - Timeout of an atomic whose data had arrived, for the tracker's log, from flops a cycle
-       after its completion left the queue. A second timed-out atomic does not leave in that
-       cycle, so the tracker's count of pending logs cannot pass its limit.
+       after its completion left the queue. One log can be on its way when the engine reads
+       ``trk_atm_log_ok``, so the tracker drops the flag one log before its count is full, and
+       a timed-out atomic can leave in every cycle.
 
 Verification
 ------------
@@ -362,7 +381,43 @@ while the result stage's atomic has not timed out (``a_post_in_time``), and it s
 until taken unless that atomic times out or the far side goes down (``a_post_hold``).
 
 The atomic tests of the read-path testbench (``make -C dv/unit/np_track atomics``) and the
-top-level atomics tests check the results against the far memory model. The build
+top-level atomics tests check the results against the far memory model. The same testbench is
+also built with 64 lock entries (``make -C dv/unit/np_track locks64``), where it runs those
+tests and the tests below, in which one emulated atomic per lock entry times out. They send
+FetchAdds, Swaps and CASes that hit, two per cycle into the crossing queue at a 2 us timeout,
+and answer every read 4 to 8 cycles after it leaves. Each test works out the bound of every
+atomic from the cycle it entered the queue: 9T/8 + 64 cycles at the ports, less the 8 cycles
+a request can take to reach the queue and the 5 that a completion takes from the rewriter to
+the port. The k-th atomic to end must start its Completer Abort at most k cycles past its
+bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``test_atomic_timeouts_together_in_engine``
+     - the far egress takes no write, so all 64 time out in the entries and the stages,
+       in bursts sent 1, 50 and 100 cycles after an age tick
+   * - ``test_atomic_timeouts_together_in_queue``
+     - the far egress takes every write once all reads have left but reports none sent, so
+       all 64 time out in the completion queue, with the same bursts
+   * - ``test_atomic_timeouts_together_behind_waiting_head``
+     - 63 atomics sent right after an age tick and one right after the next, whose read is
+       answered at once while the others wait 200 cycles, so its write heads the queue and
+       the 63 time out together behind it and are answered by the abort lane
+   * - ``test_atomic_timeouts_alternating_behind_waiting_head``
+     - 32 atomics sent right after an age tick, 31 right after the next and one right after
+       the tick after that, whose write heads the queue. The others' writes are numbered one
+       of each tick in turn, so every word behind the head holds one slot of the first tick,
+       and those 32 time out together behind the head and are answered by the abort lane
+   * - ``test_atomic_and_read_timeouts_together``
+     - an emulated atomic on every lock entry, each followed by a 64-byte read the far host
+       never answers, in bursts 1, 44 and 88 cycles after an age tick. Once the atomics'
+       reads have left, the far side takes no request and no write, so the engine's and the
+       tracker's Completer Aborts of the 128 requests are mixed
+
+The build
 ``make -C dv/unit/lock atomic`` runs the request path with 32 tags and 64 lock entries, so
 both RAMs are macros. Two of its tests aim at the RAM ports. Each counts the cycles in which a
 collision happened and fails if there was none, and checks every old value and the far
@@ -482,11 +537,44 @@ Results
        after the far side goes down (bound 144).
    * - the same queue tests on the queue that served a push before a head read
      - the push run test fails, with a head held back 34 cycles
+   * - atomics that time out together in the engine, 64 entries
+       (``test_atomic_timeouts_together_in_engine``)
+     - pass. With the burst one cycle after a tick the 64th to end starts 15 cycles past its
+       bound, and every atomic at least 48 cycles before its bound plus its place.
+   * - the same test on the engine whose completion queue took an abort only every other
+       cycle and whose late register took an entry every third cycle
+     - fails. The 64th to end starts 78 cycles past its bound, and two atomics end 12 and 14
+       cycles past their bound plus their place.
+   * - atomics that time out together in the completion queue, 64 entries
+       (``test_atomic_timeouts_together_in_queue``)
+     - pass. The 64th to end starts 18 cycles past its bound, and every atomic at least 46
+       cycles before its bound plus its place.
+   * - the same test on the lane that answered one slot per read
+     - passes, the 64th 47 cycles past its bound and every atomic at least 17 cycles inside
+   * - atomics that time out together behind a waiting head, 64 entries
+       (``test_atomic_timeouts_together_behind_waiting_head``)
+     - pass, every atomic at least 46 cycles before its bound plus its place
+   * - timed-out slots alternating with live ones behind a waiting head, 64 entries
+       (``test_atomic_timeouts_alternating_behind_waiting_head``)
+     - pass. The 32 slots that time out together are answered over 32 cycles, and every
+       atomic ends at least 46 cycles before its bound plus its place.
+   * - the same test on the lane that picked its next word only when a word landed
+     - passes, with the 32 answered over 63 cycles and every atomic at least 30 cycles inside
+   * - atomics and reads that time out together, 64 entries
+       (``test_atomic_and_read_timeouts_together``)
+     - pass, every request at least 48 cycles before its bound plus its place, and no checker
+       fires
+   * - the same test on the lane that answered one slot per read
+     - fails, from the 20th atomic to end on, the worst 137 cycles past its bound plus its
+       place, and ``a_completion_in_time`` stops the run when it is left in
    * - synthesis of ``edy_atomic`` alone, 32 entries, slow corner, worst slack with ideal
        clocks before repair (``make synth SYNTH_TOP=edy_atomic``), every port at the
        controllers' delay of 563 ps
-     - +70 ps, no negative slack (27,900 cells, 8,271 flops, four 64 by 256 macros), -43 ps by
-       the layout estimate
+     - -74.0 ps (29,511 cells, 8,609 flops, four 64 by 256 macros), -40 ps by the layout
+       estimate
+   * - the same on the engine whose exit fed one abort register and shared the lock release
+       with the write
+     - -27.3 ps (29,110 cells, 8,465 flops), -43 ps by the layout estimate
    * - the same before the changes of this section (sum stage, registered outputs, paired
        completion queue)
      - -6 ps, total -0.01 ns (24,500 cells, 6,850 flops, three macros), +2 ps by the layout
@@ -494,7 +582,9 @@ Results
 
 By the layout estimate the latest path runs from ``oq_atm_seq`` to ``atm_tx_post_hdr``, where
 the write's number passes through between two ports that this run times as controller ports.
-With ideal clocks the worst path ends at the read toward the tracker. The engine's
+With ideal clocks the worst path runs from the ALU read's index through the pickers into the
+entries' state flops, through a net of 131 loads, and by the layout estimate, which counts the
+buffers of that net, it misses the clock by 17.5 ps. The engine's
 outputs leave flops except the write's number and requester ID, which pass through as
 wires, and ``atm_oq_seq_take`` and the write valid, which gate flops with the egress's ready
 and the far side's down input. The old worst path, from the read's row into the old-value

@@ -106,26 +106,24 @@ module edy_atomic_cplq
   logic [DEPTH-1:0]            orphan_next;
   logic [DEPTH-1:0]            far_down_next;
 
+  // The push is decided late in the cycle, so its select comes after the tick's step
   always_comb begin
+    logic [AGE_W-1:0] push_age;
+    push_age = cplq_wdata.age;
+    if (age_tick && push_age < AGE_EXPIRED) begin
+      push_age = push_age + 1'b1;
+    end
     for (int e = 0; e < DEPTH; e++) begin
       logic [AGE_W-1:0] age;
-      logic             orphan;
-      logic             far_down;
-      if (cplq_push && write_ptr_q == PTR_W'(e)) begin
-        age      = cplq_wdata.age;
-        orphan   = cplq_wdata.orphan;
-        far_down = cplq_wdata.far_down;
-      end else begin
-        age      = age_q[e];
-        orphan   = orphan_q[e];
-        far_down = far_down_q[e];
-      end
+      logic             push_here;
+      age = age_q[e];
       if (age_tick && age < AGE_EXPIRED) begin
         age = age + 1'b1;
       end
-      age_next[e]      = age;
-      orphan_next[e]   = orphan || err_atm_req_down;
-      far_down_next[e] = far_down || err_atm_cpl_down;
+      push_here        = cplq_push && write_ptr_q == PTR_W'(e);
+      age_next[e]      = push_here ? push_age : age;
+      orphan_next[e]   = (push_here ? cplq_wdata.orphan : orphan_q[e]) || err_atm_req_down;
+      far_down_next[e] = (push_here ? cplq_wdata.far_down : far_down_q[e]) || err_atm_cpl_down;
     end
   end
 
@@ -139,7 +137,7 @@ module edy_atomic_cplq
   logic [DEPTH-1:0] used_q;
   logic [DEPTH-1:0] answered_q;
   logic             lane_take;
-  logic [PTR_W-1:0] lane_slot_q;
+  logic [PTR_W-1:0] lane_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,7 +148,7 @@ module edy_atomic_cplq
         if (head_pop && read_ptr_q == PTR_W'(e)) begin
           used_q[e] <= 1'b0;
         end
-        if (lane_take && lane_slot_q == PTR_W'(e)) begin
+        if (lane_take && lane_slot == PTR_W'(e)) begin
           answered_q[e] <= 1'b1;
         end
         if (cplq_push && write_ptr_q == PTR_W'(e)) begin
@@ -230,71 +228,118 @@ module edy_atomic_cplq
   assign fetch_owed = !fetch_q && (count_left != '0) && !held_next[read_ptr_after[0]];
   assign fetch      = fetch_owed && !pair_write;
 
-  // Abort lane. It picks a timed-out slot behind the head that still owes a completion and
-  // reads its word while the head's word is held, holding the head back for that cycle, so
-  // no head read can be owed and the port is picked from flops. An even slot whose partner
-  // has not come yet is only in even_q. The lane gives up a slot that becomes the head.
-  logic [DEPTH-1:0] lane_late;
-  logic             lane_any;
-  logic [PTR_W-1:0] lane_pick;
-  logic             lane_busy_q;
-  logic             lane_wants;
-  logic             lane_port;
-  logic             lane_read;
-  logic             lane_read_q;
-  logic             lane_word_valid_q;
-  np_record_t       lane_rec_q;
-  logic             lane_counted_q;
-  logic             lane_cancel;
-  logic             lane_in_even;
+  // Abort lane. It picks a word with a timed-out slot behind the head that still owes a
+  // completion and reads it while the head's word is held, holding the head back for that
+  // cycle, so no head read can be owed and the port is picked from flops. The next word is
+  // picked as a read goes out, so a word can be read in every cycle, and the halves of a
+  // landed word are answered from the answer register, one per cycle. Timed-out slots are
+  // then answered at one per cycle whether a word holds one or two of them. An even slot
+  // whose partner has not come yet is only in even_q. The head does not move while the lane
+  // reads or holds a word, so a slot in the lane never becomes the head.
+  localparam int unsigned WORD_W = PTR_W - 1;
 
+  logic [  DEPTH-1:0] lane_late;
+  logic [DEPTH/2-1:0] lane_word_late;
+  logic               lane_any;
+  logic [ WORD_W-1:0] lane_pick;
+  logic               lane_busy_q;
+  logic [ WORD_W-1:0] lane_word_q;
+  logic               lane_port;
+  logic               lane_read;
+  logic               lane_read_q;
+  logic [ WORD_W-1:0] lane_read_word_q;
+  logic [ WORD_W-1:0] lane_land_word;
+  logic               lane_next;
+  logic               lane_in_even;
+  logic               lane_from_even;
+  logic               lane_land;
+  logic               lane_load;
+  logic [        1:0] lane_land_mask;
+  logic [        1:0] lane_valid_q;
+  logic [        1:0] lane_valid_left;
+  logic [ WORD_W-1:0] lane_answer_q;
+  np_record_t [1:0]   lane_rec_q;
+  logic [        1:0] lane_counted_q;
+  logic               lane_half;
+
+  // The picked word, the word landing and the halves waiting in the answer register are not
+  // picked again
   always_comb begin
     lane_any  = 1'b0;
     lane_pick = '0;
-    for (int e = DEPTH - 1; e >= 0; e--) begin
+    for (int e = 0; e < DEPTH; e++) begin
       lane_late[e] = used_q[e] && !answered_q[e] && (age_q[e] >= AGE_EXPIRED) && !orphan_q[e] &&
                      !far_down_q[e] && (read_ptr_q != PTR_W'(e));
-      if (lane_late[e]) begin
+    end
+    for (int w = DEPTH / 2 - 1; w >= 0; w--) begin
+      logic answering;
+      answering = (lane_answer_q == WORD_W'(w));
+      lane_word_late[w] = ((lane_late[2*w] && !(answering && lane_valid_q[0])) ||
+                           (lane_late[2*w+1] && !(answering && lane_valid_q[1]))) &&
+                          !(lane_busy_q && lane_word_q == WORD_W'(w)) &&
+                          !(lane_read_q && lane_read_word_q == WORD_W'(w));
+      if (lane_word_late[w]) begin
         lane_any  = 1'b1;
-        lane_pick = PTR_W'(e);
+        lane_pick = WORD_W'(w);
       end
     end
   end
 
-  assign lane_cancel  = lane_busy_q && (lane_slot_q == read_ptr_q);
-  assign lane_in_even = !lane_slot_q[0] && (write_ptr_q == lane_slot_q + 1'b1);
-  assign lane_wants   = lane_busy_q && !lane_cancel && !lane_word_valid_q && !lane_read_q &&
-                        !lane_in_even;
-  assign lane_port    = lane_wants && held_q[read_ptr_q[0]];
-  assign lane_read    = lane_port && !pair_write;
+  assign lane_in_even   = (write_ptr_q == {lane_word_q, 1'b1});
+  assign lane_from_even = lane_busy_q && !lane_read_q && lane_in_even;
+  assign lane_port      = lane_busy_q && !lane_in_even && held_q[read_ptr_q[0]];
+  assign lane_read      = lane_port && !pair_write;
+
+  // A word lands in the answer register if that is empty after this cycle's answer, and is
+  // otherwise dropped, to be picked again. A half answered in this cycle is not loaded again.
+  assign lane_half       = !lane_valid_q[0];
+  assign lane_slot       = {lane_answer_q, lane_half};
+  assign lane_valid_left = lane_take ? (lane_valid_q & ~(2'b01 << lane_half)) : lane_valid_q;
+  assign lane_land       = lane_read_q || lane_from_even;
+  assign lane_land_word  = lane_read_q ? lane_read_word_q : lane_word_q;
+  assign lane_load       = lane_land && (lane_valid_left == '0);
+  assign lane_next       = !lane_busy_q || lane_read || (lane_from_even && lane_load);
+  always_comb begin
+    logic again;
+    again = (lane_answer_q == lane_land_word);
+    lane_land_mask[0] = lane_late[{lane_land_word, 1'b0}] && !(again && lane_valid_q[0]);
+    lane_land_mask[1] = lane_late[{lane_land_word, 1'b1}] && !(again && lane_valid_q[1]) &&
+                        !lane_from_even;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_busy_q       <= 1'b0;
-      lane_slot_q       <= '0;
-      lane_read_q       <= 1'b0;
-      lane_word_valid_q <= 1'b0;
+      lane_busy_q      <= 1'b0;
+      lane_word_q      <= '0;
+      lane_read_q      <= 1'b0;
+      lane_read_word_q <= '0;
+      lane_valid_q     <= '0;
+      lane_answer_q    <= '0;
     end else begin
-      lane_read_q <= lane_read;
-      if (lane_cancel || lane_take) begin
-        lane_busy_q       <= 1'b0;
-        lane_word_valid_q <= 1'b0;
-      end else if (!lane_busy_q) begin
+      lane_read_q  <= lane_read;
+      lane_valid_q <= lane_load ? lane_land_mask : lane_valid_left;
+      if (lane_read) begin
+        lane_read_word_q <= lane_word_q;
+      end
+      if (lane_load) begin
+        lane_answer_q <= lane_land_word;
+      end
+      if (lane_next) begin
         lane_busy_q <= lane_any;
-        lane_slot_q <= lane_pick;
-      end else if (lane_read_q || (!lane_word_valid_q && lane_in_even)) begin
-        lane_word_valid_q <= 1'b1;
+        lane_word_q <= lane_pick;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lane_read_q) begin
-      lane_rec_q     <= ram_rdata[lane_slot_q[0]].rec;
-      lane_counted_q <= ram_rdata[lane_slot_q[0]].counted;
-    end else if (!lane_word_valid_q && lane_in_even) begin
-      lane_rec_q     <= even_q.rec;
-      lane_counted_q <= even_q.counted;
+    if (lane_load && lane_read_q) begin
+      lane_rec_q[0]     <= ram_rdata[0].rec;
+      lane_rec_q[1]     <= ram_rdata[1].rec;
+      lane_counted_q[0] <= ram_rdata[0].counted;
+      lane_counted_q[1] <= ram_rdata[1].counted;
+    end else if (lane_load) begin
+      lane_rec_q[0]     <= even_q.rec;
+      lane_counted_q[0] <= even_q.counted;
     end
   end
 
@@ -306,7 +351,7 @@ module edy_atomic_cplq
       .ram_en   (pair_write || fetch || lane_port),
       .ram_we   (pair_write),
       .ram_addr (pair_write ? write_ptr_q[PTR_W-1:1] :
-                 (lane_port ? lane_slot_q[PTR_W-1:1] : read_ptr_after[PTR_W-1:1])),
+                 (lane_port ? lane_word_q : read_ptr_after[PTR_W-1:1])),
       .ram_wdata({push_word, even_q}),
       .ram_rdata(ram_rdata)
   );
@@ -395,40 +440,72 @@ module edy_atomic_cplq
     end
   end
 
-  // Atomics aborted by the engine wait in one register for the output stage
-  logic       abort_valid_q;
-  np_record_t abort_rec_q;
-  logic       abort_orphan_q;
-  logic       abort_far_down_q;
-  logic       abort_counted_q;
-  logic       abort_take;
+  // Atomics aborted by the engine wait in two registers for the output stage, entry 0 ahead.
+  // The ready is registered as room for one more after this cycle, so with one abort leaving
+  // in every cycle the buffer still takes one in every cycle.
+  logic       [1:0] abort_valid_q;
+  np_record_t [1:0] abort_rec_q;
+  logic       [1:0] abort_orphan_q;
+  logic       [1:0] abort_far_down_q;
+  logic       [1:0] abort_counted_q;
+  logic             abort_ready_q;
+  logic             abort_push;
+  logic             abort_take;
+  logic             abort_slot;
+  logic       [1:0] abort_valid_next;
 
-  assign cplq_abort_ready = !abort_valid_q;
+  assign abort_push       = cplq_abort_valid && abort_ready_q;
+  assign cplq_abort_ready = abort_ready_q;
+
+  // Entry 1 moves up when entry 0 leaves, and a new abort fills the first free entry
+  assign abort_slot = abort_take ? abort_valid_q[1] : abort_valid_q[0];
+
+  always_comb begin
+    abort_valid_next = abort_take ? {1'b0, abort_valid_q[1]} : abort_valid_q;
+    if (abort_push) begin
+      abort_valid_next[abort_slot] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_valid_q <= 1'b0;
-    end else if (cplq_abort_valid && !abort_valid_q) begin
-      abort_valid_q <= 1'b1;
-    end else if (abort_take) begin
-      abort_valid_q <= 1'b0;
+      abort_valid_q <= 2'b00;
+      abort_ready_q <= 1'b0;
+    end else begin
+      abort_valid_q <= abort_valid_next;
+      abort_ready_q <= !abort_valid_next[1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cplq_abort_valid && !abort_valid_q) begin
-      abort_rec_q      <= cplq_abort_rec;
-      abort_orphan_q   <= cplq_abort_orphan || err_atm_req_down;
-      abort_far_down_q <= err_atm_cpl_down;
-      abort_counted_q  <= cplq_abort_counted;
+    if (abort_push && !abort_slot) begin
+      abort_rec_q[0]      <= cplq_abort_rec;
+      abort_orphan_q[0]   <= cplq_abort_orphan || err_atm_req_down;
+      abort_far_down_q[0] <= err_atm_cpl_down;
+      abort_counted_q[0]  <= cplq_abort_counted;
+    end else if (abort_take) begin
+      abort_rec_q[0]      <= abort_rec_q[1];
+      abort_orphan_q[0]   <= abort_orphan_q[1] || err_atm_req_down;
+      abort_far_down_q[0] <= abort_far_down_q[1] || err_atm_cpl_down;
+      abort_counted_q[0]  <= abort_counted_q[1];
     end else begin
-      abort_orphan_q   <= abort_orphan_q || err_atm_req_down;
-      abort_far_down_q <= abort_far_down_q || err_atm_cpl_down;
+      abort_orphan_q[0]   <= abort_orphan_q[0] || err_atm_req_down;
+      abort_far_down_q[0] <= abort_far_down_q[0] || err_atm_cpl_down;
+    end
+
+    if (abort_push && abort_slot) begin
+      abort_rec_q[1]      <= cplq_abort_rec;
+      abort_orphan_q[1]   <= cplq_abort_orphan || err_atm_req_down;
+      abort_far_down_q[1] <= err_atm_cpl_down;
+      abort_counted_q[1]  <= cplq_abort_counted;
+    end else begin
+      abort_orphan_q[1]   <= abort_orphan_q[1] || err_atm_req_down;
+      abort_far_down_q[1] <= abort_far_down_q[1] || err_atm_cpl_down;
     end
   end
 
-  // A timeout waits until it can be logged. The log leaves from flops a cycle later, so a
-  // second timeout does not leave in that cycle, and the log count never passes its limit.
+  // A timeout waits until it can be logged. The log leaves from flops a cycle later, so the
+  // tracker's flag toward us keeps room for one more log than it has counted.
   logic head_log;
   logic abort_log;
   logic lane_log;
@@ -436,12 +513,12 @@ module edy_atomic_cplq
   logic log_q;
   logic lane_orphan;
 
-  assign log_free    = trk_atm_log_ok && !log_q;
-  assign lane_orphan = orphan_q[lane_slot_q] || err_atm_req_down;
+  assign log_free    = trk_atm_log_ok;
+  assign lane_orphan = orphan_q[lane_slot] || err_atm_req_down;
   assign head_log    = head_valid && head_expired && !head_far_down && !head_orphan &&
                        !head_answered_q && !err_atm_req_down;
-  assign abort_log   = !abort_orphan_q && !abort_far_down_q && !err_atm_req_down;
-  assign lane_log    = !lane_orphan && !far_down_q[lane_slot_q];
+  assign abort_log   = !abort_orphan_q[0] && !abort_far_down_q[0] && !err_atm_req_down;
+  assign lane_log    = !lane_orphan && !far_down_q[lane_slot];
   assign head_go = head_valid && (!head_q.wait_sent || sent_ok_q || head_far_down ||
                                   head_expired || head_answered_q) && (!head_log || log_free);
 
@@ -471,10 +548,11 @@ module edy_atomic_cplq
   assign out_drop   = out_orphan_q || err_atm_req_down;
   assign out_leave  = out_valid_q && (out_drop || rw_atm_cpl_ready);
   assign out_take   = !out_valid_q || out_leave;
-  assign abort_take = abort_valid_q && out_take && (!abort_log || log_free);
-  assign lane_take  = lane_word_valid_q && !lane_cancel && !abort_valid_q && out_take &&
+  assign abort_take = abort_valid_q[0] && out_take && (!abort_log || log_free);
+  assign lane_take  = (lane_valid_q != '0) && !abort_valid_q[0] && out_take &&
                       (!lane_log || log_free);
-  assign head_pop   = head_go && !abort_valid_q && !lane_word_valid_q && !lane_port && out_take;
+  assign head_pop   = head_go && !abort_valid_q[0] && (lane_valid_q == '0) && !lane_port &&
+                      !lane_land && out_take;
   assign abort_now  = head_far_down || head_expired;
 
   logic                 out_send_q;
@@ -496,15 +574,15 @@ module edy_atomic_cplq
       done_win_q <= out_win_q;
       if (abort_take || lane_take) begin
         out_valid_q    <= 1'b1;
-        out_send_q     <= abort_take ? !(abort_orphan_q || err_atm_req_down) : !lane_orphan;
-        out_q.rec      <= abort_take ? abort_rec_q : lane_rec_q;
+        out_send_q     <= abort_take ? !(abort_orphan_q[0] || err_atm_req_down) : !lane_orphan;
+        out_q.rec      <= abort_take ? abort_rec_q[0] : lane_rec_q[lane_half];
         out_q.status   <= CPL_CA;
         out_q.no_stamp <= 1'b1;
         out_q.poisoned <= 1'b0;
         out_q.data     <= '0;
-        out_orphan_q   <= abort_take ? (abort_orphan_q || err_atm_req_down) : lane_orphan;
-        out_win_q      <= abort_take ? abort_rec_q.win : lane_rec_q.win;
-        out_counted_q  <= abort_take ? abort_counted_q : lane_counted_q;
+        out_orphan_q   <= abort_take ? (abort_orphan_q[0] || err_atm_req_down) : lane_orphan;
+        out_win_q      <= abort_take ? abort_rec_q[0].win : lane_rec_q[lane_half].win;
+        out_counted_q  <= abort_take ? abort_counted_q[0] : lane_counted_q[lane_half];
       end else if (head_pop) begin
         // A head answered through the lane only makes way
         out_valid_q    <= 1'b1;
@@ -534,6 +612,6 @@ module edy_atomic_cplq
   assign atm_rw_cpl       = out_q;
   assign atm_trk_done     = done_q;
   assign atm_trk_done_win = done_win_q;
-  assign cplq_idle        = (count_q == '0) && !out_valid_q && !abort_valid_q;
+  assign cplq_idle        = (count_q == '0) && !out_valid_q && (abort_valid_q == '0);
 
 endmodule
