@@ -206,30 +206,32 @@ through a first transfer, 269 cycles checked).
 `make pnr` lays out each unit alone on ASAP7, with the port budgets of
 `syn/constraints.sdc`, and proves each routed netlist equal to its RTL. The
 request path is laid out as its four sub-units at the default build (256
-tags, 32 lock entries), and their proofs start from reset. Every unit was
-laid out again on the release RTL, by `make pnr` (two cores a unit, two or
-three units at a time) and, for the tracker, whose RTL changed last, by
-`make pnr-unit PNR_TOP=edy_np_track` ("Synthesis and layout", section
-"Layouts of the integrated RTL", has every run with its commit and run time).
-No unit has a router DRC or antenna violation, an open net or a capacitance
-violation, and only the rewriter has slew violations.
+tags, 32 lock entries), and their proofs start from reset. Each row below
+gives the last layout of its unit and the make target that ran it, with two
+cores a unit. The tracker and the atomic engine were laid out on commit
+1ade92b. The other units were laid out on earlier commits of the release
+whose RTL of those units is the same as in 1ade92b, and none of them
+contains a file of the tracker or the engine ("Synthesis and layout",
+section "Layouts of the integrated RTL", has every run with its commit and
+run time). No unit has a router DRC or antenna violation, an open net or a
+capacitance violation, and only the rewriter has slew violations.
 
-| Unit | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed netlist equal to RTL |
-|---|---|---|---|
-| ingress parser | +69.6 / +154.8 | +22.3 / +10.9 | proved |
-| translation | +51.6 / +144.1 | +23.6 / +10.3 | proved |
-| ordering queue | -7.5 / +93.0 | +1.0 / +3.8 | proved |
-| egress | +19.0 / +123.9 | +7.2 / +9.8 | proved |
-| local completer | +89.0 / +165.9 | +18.8 / +11.4 | proved |
-| local posted split | +21.5 / +76.7 | +21.0 / +15.3 | proved |
-| synchronization memory | +22.2 / +122.3 | +20.3 / +9.8 | proved |
-| doorbell unit | +84.0 / +161.8 | +26.7 / +11.9 | proved |
-| error unit | +80.7 / +159.4 | +17.7 / +11.5 | proved |
-| register file | +23.1 / +122.9 | +26.2 / +14.6 | proved |
-| lock stage, 32 entries | +56.7 / +146.7 | +14.5 / +10.0 | proved from reset |
-| tracker, 256 tags | +56.4 / +99.1 | +40.2 / +12.7 | proved from reset |
-| atomic engine, 32 entries | +39.4 / +89.9 | +8.6 / +9.5 | proved from reset |
-| completion rewriter, 256 tags | -52.1 / +110.3 | +30.3 / +4.6 | proved from reset |
+| Unit | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed netlist equal to RTL | Make target |
+|---|---|---|---|---|
+| ingress parser | +69.6 / +154.8 | +22.3 / +10.9 | proved | `make pnr` |
+| translation | +51.6 / +144.1 | +23.6 / +10.3 | proved | `make pnr` |
+| ordering queue | -7.5 / +93.0 | +1.0 / +3.8 | proved | `make pnr` |
+| egress | +19.0 / +123.9 | +7.2 / +9.8 | proved | `make pnr` |
+| local completer | +89.0 / +165.9 | +18.8 / +11.4 | proved | `make pnr` |
+| local posted split | +21.5 / +76.7 | +21.0 / +15.3 | proved | `make pnr` |
+| synchronization memory | +22.2 / +122.3 | +20.3 / +9.8 | proved | `make pnr` |
+| doorbell unit | +84.0 / +161.8 | +26.7 / +11.9 | proved | `make pnr` |
+| error unit | +80.7 / +159.4 | +17.7 / +11.5 | proved | `make pnr` |
+| register file | +23.1 / +122.9 | +26.2 / +14.6 | proved | `make pnr` |
+| lock stage, 32 entries | +56.7 / +146.7 | +14.5 / +10.0 | proved from reset | `make pnr` |
+| tracker, 256 tags | +56.8 / +95.8 | +33.7 / +12.3 | proved from reset | `make pnr-unit PNR_TOP=edy_np_track` |
+| atomic engine, 32 entries | +34.9 / +84.9 | +20.9 / +12.3 | proved from reset | `make pnr-unit PNR_TOP=edy_atomic` |
+| completion rewriter, 256 tags | -52.1 / +110.3 | +30.3 / +4.6 | proved from reset | `make pnr` |
 
 Two units miss setup at WC. The ordering queue misses by 7.5 ps on a flop
 output toward the register file (`oq_regs_post`), whose budget is counted
