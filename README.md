@@ -182,7 +182,7 @@ that specification does.
 
 ### Synthesis
 
-`make synth` of the whole default build on the release RTL gives 1,228,911
+`make synth` of the whole default build on commit d12f345 gives 1,228,911
 cells, of which 291,781 are registers, and 148 RAM macros. With ideal clocks
 before any repair the worst setup slack is -773.9 ps, inside side B's lock
 stage (a side-queue slot's valid flag into the address of the side queue's
@@ -194,9 +194,10 @@ buffers that layout will insert, meets the clock by 83 ps, and every path
 between units has at least 94.2 ps of slack by it. The run took 16 minutes
 and 8.8 GiB while other work shared the machine. The worst paths between
 units with their budget rows, and the gate-level runs, are in "Synthesis and
-layout".
+layout". The whole design was not synthesized again on 1ade92b, whose
+tracker and atomic engine were laid out alone (Layout below).
 
-The synthesized netlist of the small build (944,603 cells) passes
+The synthesized netlist of the small build (944,603 cells) of d12f345 passes
 `make netlist-test` (the smoke test and FetchAdds to one address from both
 hosts) and `make netlist-reset-x` (every control output known after reset and
 through a first transfer, 269 cycles checked).
