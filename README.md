@@ -174,6 +174,10 @@ that specification does.
 | link-down containment, every lock entry held by an emulated FetchAdd, alone and behind a posted backlog of the other host | within 400 cycles | 69 and 72 cycles at the small end, 201 and 204 at the default, 362 and 365 at the large end | `make test` (`test_atomic_containment_pending_writes` and `..._backlog` at the default and both ends) |
 | link-down containment, a read cut short behind the data of 60 to 102 answered reads | within 400 cycles | 18 counted cycles, one Completer Abort and no data | `make test` (`test_drop_partial_read_behind_data`) |
 | link-down containment, every tag holding the landed first piece of a read of 1 KiB | within 400 cycles | 73 counted cycles at 32 tags, 183 at 256, 311 at 512 | `make test` (`test_drop_partial_reads_full_table` at the default and both ends) |
+| link-down containment, full tag table with N_LOCK reads waiting for a tag, behind a 4 KiB local completion begun at the drop | within 400 cycles | 88 counted cycles at the small end, 370 at the large end (608 requests) | `make -C dv params-ends` (`test_link_down_full_tags_behind_local_completion`) |
+| link-down containment at the large end, full tag and lock tables with the FetchAdds' reads waiting for a tag, and with 95 same-line requests parked or queued behind a 4 KiB local completion | within 400 cycles | 347 counted cycles (677 requests) and 368 (607 requests) | `make -C dv params-ends` (`test_far_drop_engine_and_tag_wait`, `test_far_drop_parked_behind_local_completion`) |
+| N_LOCK emulated atomics expiring together in the atomic engine, writes held, 2 and 3 us, eight phases | the k-th to end at most k cycles past the timeout bound | worst 7 cycles past the bound at k 64 (large end), 47 cycles inside it at k 8 (small end) | `make -C dv params-ends` (`test_atomic_full_table_timeouts`) |
+| 512 reads, and 64 emulated atomics with 64 reads, expiring at one tick, three phases | the k-th to end at most k cycles past the timeout bound | worst 48 cycles inside the bound (reads), 45 past it within k (mixed) | `make -C dv params-ends` (`test_same_tick_read_timeouts`, `test_same_tick_mixed_timeouts`) |
 | 64-byte reads through a window, 10,000 cycles | not specified | 0.666 completions per cycle, the TX line rate of 64-byte completions | `make -C dv targets` |
 | one-dword register reads back to back, 10,000 cycles | not specified | 0.857 completions per cycle | `make -C dv targets` |
 | line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 98.6% (6,011 of 6,099 lines) | `make coverage` |
@@ -194,8 +198,11 @@ buffers that layout will insert, meets the clock by 83 ps, and every path
 between units has at least 94.2 ps of slack by it. The run took 16 minutes
 and 8.8 GiB while other work shared the machine. The worst paths between
 units with their budget rows, and the gate-level runs, are in "Synthesis and
-layout". The whole design was not synthesized again on 1ade92b, whose
-tracker and atomic engine were laid out alone (Layout below).
+layout". On 1ade92b, whose tracker and atomic engine changed, `make synth`
+(`SYNTH_THREADS=4`, 5 min 53 s, 9.2 GiB) gives 1,232,822 cells and 292,076
+registers, -615.0 ps with ideal clocks inside side B's egress, and a layout
+estimate that meets the clock by 35 ps, with at least 43.4 ps on every path
+between units. The gate-level targets were not run again on 1ade92b.
 
 The synthesized netlist of the small build (944,603 cells) of d12f345 passes
 `make netlist-test` (the smoke test and FetchAdds to one address from both
