@@ -436,16 +436,17 @@ Each line gives the issue and its reason.
   tried, because it changes the constraints of every unit. The whole top
   level was not laid out.
 - The whole design misses the clock with ideal clocks before repair
-  (`make synth`, Synthesis above): by 773.9 ps inside side B's lock stage,
-  and by up to 166.0 ps on paths between four pairs of units. Synthesis's
-  layout estimate meets the clock by 83 ps, with 94.2 ps or more on every
-  path between units, but no layout of the whole design confirms it.
+  (`make synth` on 1ade92b, Synthesis above): by 615.0 ps inside side B's
+  egress, and by up to 197.6 ps on paths between units (side A's error unit
+  into its tracker's splitter). Synthesis's layout estimate meets the clock
+  by 35 ps, with 43.4 ps or more on every path between units, but no layout
+  of the whole design confirms it.
 - The synthesized netlist of the top level is simulated only at the small end
   of every parameter range, with cell models written from the libraries'
   functions and without delays (`make netlist-test`, `make netlist-reset-x`),
   because the default build's netlist needs more memory in the simulator
   than this machine can spare.
-- The design is large: 1,228,911 cells and 291,781 registers in the
+- The design is large: 1,232,822 cells and 292,076 registers in the
   synthesis of the whole default build.
 - The link-down bound of 400 cycles counts only the cycles in which the
   requester's controller accepts a beat, because the bridge can send nothing
@@ -592,7 +593,8 @@ Each line gives the issue and its reason.
   stalls also holds the far side down longer. The part of that flush which
   waits for a crossing request still arriving in the steering stage has no
   test of its own.
-- The two egress proofs take 638 s to 1,252 s each (`make formal`), against
+- The two egress proofs take 638 s to 2,252 s each (`make formal`; the
+  longest on a machine loaded by other work), against
   150 s at the earlier bound of 9 beats, because local completions of up to 4096
   bytes are now in their reach. The proof time limit is 2,400 s.
 - Two cases of the link-down bound from the design review ("Design review",
