@@ -117,7 +117,7 @@ mutants:
 # fails with a counterexample.
 FORMAL_PROOFS := $(sort $(wildcard dv/unit/*/formal/*.sby))
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 2400
+FORMAL_TIMEOUT ?= 3600
 FORMAL_JOBS ?= 3
 FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc bitwuzla yices-smt2
 FORMAL_KNOWN := dv/known_failures.txt

@@ -596,7 +596,7 @@ Each line gives the issue and its reason.
 - The two egress proofs take 638 s to 2,252 s each (`make formal`; the
   longest on a machine loaded by other work), against
   150 s at the earlier bound of 9 beats, because local completions of up to 4096
-  bytes are now in their reach. The proof time limit is 2,400 s.
+  bytes are now in their reach. The proof time limit is 3,600 s.
 - Two cases of the link-down bound from the design review ("Design review",
   R3-3 and R3-5) have no test: a requester whose root port returns
   completion credit slowly, and a zero-length read cut short by a drop.
