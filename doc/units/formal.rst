@@ -13,7 +13,7 @@ what depth. The same properties are written as concurrent SVA in the unit's boun
 
 ``make formal`` runs every ``.sby`` file it finds in those folders, ``FORMAL_JOBS`` (3) at a time,
 and prints one line per proof in name order once all have ended. It fails when a proof fails, is
-undecided, runs past ``FORMAL_TIMEOUT`` (2400 s) or cannot start because a tool is missing. A
+undecided, runs past ``FORMAL_TIMEOUT`` (3600 s) or cannot start because a tool is missing. A
 proof listed in ``dv/known_failures.txt`` as ``formal/<unit>/<name>`` is reported but does not
 fail the target, as long as it fails with a counterexample. Logs and
 counterexample traces go to ``build/formal/<unit>``.

@@ -409,7 +409,7 @@ wait behind any read-modify-write.
 `make test` passed 918 test cases in the last `.ci/run`, on the release RTL,
 with no known failure listed in `dv/known_failures.txt`. `make lint` and
 `make elab` are clean, and `make formal` passed all 17 proofs, the longest
-(the egress's posted wait) in 1,252 s of its 2,400 s limit. The two egress
+(the egress's posted wait) in 1,252 s of the 2,400 s limit of that run. The two egress
 proofs took 638 s to 1,252 s each over three runs of `.ci/run`. The
 top-level tests ran on the simulator of `tools/` only for the modules of
 `SIM_TESTS`. Outside CI, `test_random_long` passed in all eight of its
