@@ -174,7 +174,7 @@ that specification does.
 | link-down containment, every lock entry held by an emulated FetchAdd, alone and behind a posted backlog of the other host | within 400 cycles | 69 and 72 cycles at the small end, 201 and 204 at the default, 362 and 365 at the large end | `make test` (`test_atomic_containment_pending_writes` and `..._backlog` at the default and both ends) |
 | link-down containment, a read cut short behind the data of 60 to 102 answered reads | within 400 cycles | 18 counted cycles, one Completer Abort and no data | `make test` (`test_drop_partial_read_behind_data`) |
 | link-down containment, every tag holding the landed first piece of a read of 1 KiB | within 400 cycles | 73 counted cycles at 32 tags, 183 at 256, 311 at 512 | `make test` (`test_drop_partial_reads_full_table` at the default and both ends) |
-| link-down containment, full tag table with N_LOCK reads waiting for a tag, behind a 4 KiB local completion begun at the drop | within 400 cycles | 88 counted cycles at the small end, 370 at the large end (608 requests) | `make -C dv params-ends` (`test_link_down_full_tags_behind_local_completion`) |
+| link-down containment, full tag table with N_LOCK reads waiting for a tag, behind a 4 KiB local completion begun at the drop | within 400 cycles | 88 counted cycles at the small end, 218 at the default, 370 at the large end (608 requests) | `make test` (`test_link_down_full_tags_behind_local_completion` at the default and both ends) |
 | link-down containment at the large end, full tag and lock tables with the FetchAdds' reads waiting for a tag, and with 95 same-line requests parked or queued behind a 4 KiB local completion | within 400 cycles | 347 counted cycles (677 requests) and 368 (607 requests) | `make -C dv params-ends` (`test_far_drop_engine_and_tag_wait`, `test_far_drop_parked_behind_local_completion`) |
 | N_LOCK emulated atomics expiring together in the atomic engine, writes held, 2 and 3 us, eight phases | the k-th to end at most k cycles past the timeout bound | worst 7 cycles past the bound at k 64 (large end), 47 cycles inside it at k 8 (small end) | `make -C dv params-ends` (`test_atomic_full_table_timeouts`) |
 | 512 reads, and 64 emulated atomics with 64 reads, expiring at one tick, three phases | the k-th to end at most k cycles past the timeout bound | worst 48 cycles inside the bound (reads), 45 past it within k (mixed) | `make -C dv params-ends` (`test_same_tick_read_timeouts`, `test_same_tick_mixed_timeouts`) |
@@ -406,7 +406,12 @@ wait behind any read-modify-write.
 
 #### Regression
 
-`make test` passed 918 test cases in the last `.ci/run`, on the release RTL,
+On the current RTL (1ade92b and the documents after it), the top-level
+suite of `make -C dv test` passed all 171 of its test cases, `make -C dv
+params-ends` passed, the read path's unit tests passed in all five builds,
+`make lint` was clean and `make formal` passed all 17 proofs. A whole
+`.ci/run` was not run on it before this landing. `make test` passed 918
+test cases in the last `.ci/run`, on commit fcbf94a,
 with no known failure listed in `dv/known_failures.txt`. `make lint` and
 `make elab` are clean, and `make formal` passed all 17 proofs, the longest
 (the egress's posted wait) in 1,252 s of the 2,400 s limit of that run. The two egress
