@@ -169,13 +169,13 @@ that specification does.
 | 64-byte posted writes both ways on finite posted credits, 20,000 cycles | at least 95% of offered beats | 100.0% A to B, 100.0% B to A | `make -C dv targets` |
 | posted-write header latency, translation hit | at most 12 cycles | 11 for a write starting in segment 0, 12 for one starting in segment 1, aligned and unaligned | `make -C dv targets` |
 | hot address: 1024 64-bit FetchAdds to one BAR4 word | one per two cycles or better, distinct values, exact sum | 1.999 cycles each, values distinct, sum exact | `make -C dv test TESTS=test_sync_mem TESTCASE=test_sync_hot_address` |
-| link-down containment, full tag table | within 400 cycles | 96 cycles at 32 tags, 208 at 256, 336 at 512 (64 queued reads and a posted backlog) | `make test` (`test_link_down_full_tags` at the default and both ends) |
-| link-down containment, every tag, lock entry and side-queue slot in use | within 400 cycles | 69 cycles at the small end (32 tags, 8 lock entries), 181 at the default, 309 at the large end (512 tags, 64 lock entries) | `make test` (`test_atomic_containment_full_tables` at the default and both ends) |
-| link-down containment, every lock entry held by an emulated FetchAdd, alone and behind a posted backlog of the other host | within 400 cycles | 69 and 72 cycles at the small end, 201 and 204 at the default, 362 and 365 at the large end | `make test` (`test_atomic_containment_pending_writes` and `..._backlog` at the default and both ends) |
+| link-down containment, full tag table | within 400 cycles | 90 cycles at 32 tags, 179 at 256, 307 at 512 (64 queued reads and a posted backlog) | `make test` (`test_link_down_full_tags` at the default and both ends) |
+| link-down containment, every tag, lock entry and side-queue slot in use | within 400 cycles | 64 cycles at the small end (32 tags, 8 lock entries), 161 at the default, 289 at the large end (512 tags, 64 lock entries) | `make test` (`test_atomic_containment_full_tables` at the default and both ends) |
+| link-down containment, every lock entry held by an emulated FetchAdd, alone and behind a posted backlog of the other host | within 400 cycles | 64 and 67 cycles at the small end, 186 and 189 at the default, 345 and 348 at the large end | `make test` (`test_atomic_containment_pending_writes` and `..._backlog` at the default and both ends) |
 | link-down containment, a read cut short behind the data of 60 to 102 answered reads | within 400 cycles | 18 counted cycles, one Completer Abort and no data | `make test` (`test_drop_partial_read_behind_data`) |
 | link-down containment, every tag holding the landed first piece of a read of 1 KiB | within 400 cycles | 73 counted cycles at 32 tags, 183 at 256, 311 at 512 | `make test` (`test_drop_partial_reads_full_table` at the default and both ends) |
 | link-down containment, full tag table with N_LOCK reads waiting for a tag, behind a 4 KiB local completion begun at the drop | within 400 cycles | 88 counted cycles at the small end, 218 at the default, 370 at the large end (608 requests) | `make test` (`test_link_down_full_tags_behind_local_completion` at the default and both ends) |
-| link-down containment at the large end, full tag and lock tables with the FetchAdds' reads waiting for a tag, and with 95 same-line requests parked or queued behind a 4 KiB local completion | within 400 cycles | 347 counted cycles (677 requests) and 368 (607 requests) | `make -C dv params-ends` (`test_far_drop_engine_and_tag_wait`, `test_far_drop_parked_behind_local_completion`) |
+| link-down containment, full tag and lock tables with the FetchAdds' reads waiting for a tag, and with same-line requests parked or queued behind a 4 KiB local completion | within 400 cycles | 96 and 167 counted cycles at the small end, 206 and 241 at the default, 347 (677 requests) and 368 (607 requests) at the large end | `make test` (`test_far_drop_engine_and_tag_wait`, `test_far_drop_parked_behind_local_completion` at the default and both ends) |
 | N_LOCK emulated atomics expiring together in the atomic engine, writes held, 2 and 3 us, eight phases | the k-th to end at most k cycles past the timeout bound | worst 7 cycles past the bound at k 64 (large end), 47 cycles inside it at k 8 (small end) | `make -C dv params-ends` (`test_atomic_full_table_timeouts`) |
 | 512 reads, and 64 emulated atomics with 64 reads, expiring at one tick, three phases | the k-th to end at most k cycles past the timeout bound | worst 48 cycles inside the bound (reads), 45 past it within k (mixed) | `make -C dv params-ends` (`test_same_tick_read_timeouts`, `test_same_tick_mixed_timeouts`) |
 | 64-byte reads through a window, 10,000 cycles | not specified | 0.666 completions per cycle, the TX line rate of 64-byte completions | `make -C dv targets` |
@@ -186,23 +186,19 @@ that specification does.
 
 ### Synthesis
 
-`make synth` of the whole default build on commit d12f345 gives 1,228,911
-cells, of which 291,781 are registers, and 148 RAM macros. With ideal clocks
-before any repair the worst setup slack is -773.9 ps, inside side B's lock
-stage (a side-queue slot's valid flag into the address of the side queue's
-RAM), and four units have a path into another unit that misses, by up to
-166.0 ps (side A's local completer into its egress, `lcq_tx_row_valid`).
-These figures count every wire by its fan-out before buffering. The layout
-estimate of synthesis, which adds placed wires, the clock tree and the
-buffers that layout will insert, meets the clock by 83 ps, and every path
-between units has at least 94.2 ps of slack by it. The run took 16 minutes
-and 8.8 GiB while other work shared the machine. The worst paths between
-units with their budget rows, and the gate-level runs, are in "Synthesis and
-layout". On 1ade92b, whose tracker and atomic engine changed, `make synth`
-(`SYNTH_THREADS=4`, 5 min 53 s, 9.2 GiB) gives 1,232,822 cells and 292,076
-registers, -615.0 ps with ideal clocks inside side B's egress, and a layout
-estimate that meets the clock by 35 ps, with at least 43.4 ps on every path
-between units. The gate-level targets were not run again on 1ade92b.
+`make synth` of the whole default build on commit 1ade92b gives 1,232,822
+cells, of which 292,076 are registers, and 148 RAM macros. With ideal clocks
+before any repair the worst setup slack is -615.0 ps, inside side B's egress
+(the tracker head's read pointer into the scheduler's open-TLP flags), and
+the worst path between units misses by 197.6 ps (side A's error unit into
+its tracker's splitter, `err_trk_cpl_down`). These figures count every wire
+by its fan-out before buffering. The layout estimate of synthesis, which
+adds placed wires, the clock tree and the buffers that layout will insert,
+meets the clock by 35 ps, and every path between units has at least 43.4 ps
+of slack by it. The run took 5 minutes 53 seconds and 9.2 GiB with
+`SYNTH_THREADS=4`. "Synthesis and layout" gives the worst paths between
+units with their budget rows from the run on d12f345, and the gate-level
+runs, which were not repeated on 1ade92b.
 
 The synthesized netlist of the small build (944,603 cells) of d12f345 passes
 `make netlist-test` (the smoke test and FetchAdds to one address from both
@@ -414,8 +410,8 @@ params-ends` passed, the read path's unit tests passed in all five builds,
 test cases in the last `.ci/run`, on commit fcbf94a,
 with no known failure listed in `dv/known_failures.txt`. `make lint` and
 `make elab` are clean, and `make formal` passed all 17 proofs, the longest
-(the egress's posted wait) in 1,252 s of the 2,400 s limit of that run. The two egress
-proofs took 638 s to 1,252 s each over three runs of `.ci/run`. The
+(the egress's posted wait) in 1,252 s of the 2,400 s limit of that run.
+The two egress proofs took 638 s to 1,252 s each over three runs of `.ci/run`. The
 top-level tests ran on the simulator of `tools/` only for the modules of
 `SIM_TESTS`. Outside CI, `test_random_long` passed in all eight of its
 cases at seeds 2 to 6 on the release RTL (`make -C dv test
