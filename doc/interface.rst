@@ -264,9 +264,10 @@ requester's link is down. While 480 or more of a side's requests are open, the
 bridge returns none of that side's non-posted header credits, and the credits
 freed meanwhile are returned once fewer are open. Requests to the bridge's own
 BARs are not counted, but their credits are held back with the others. The
-count follows the TLPs by a few cycles, so a few credits freed as it reaches
-480 may still come back. With the controller's 64 non-posted header credits,
-at most 560 requests of a side are therefore open at any time, and the
+count follows the TLPs by some cycles, so credits freed while it catches up
+may still come back. With the controller's 64 non-posted header credits, at
+most 560 requests of a side are therefore open at any time, not counting those
+whose last completion is already queued toward the requester, and the
 link-down bound of 400 cycles is sized for that number (see Link down). A
 build of up to 256 tags holds fewer than 480 requests toward a side, so its
 credits are never held back for this reason.
