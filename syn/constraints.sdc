@@ -103,6 +103,7 @@ interface leaves {oq_trk_np oq_trk_np_enq} {oq_lck_np oq_trk_np oq_lck_np_enq oq
 interface leaves {oq_trk_np_valid} {oq_lck_np_valid oq_trk_np_valid}
 interface leaves {lck_oq_np_ready trk_oq_np_ready} {trk_oq_np_ready}
 interface leaves {oq_trk_inflight_inc oq_trk_inflight_win} {oq_trk_inflight_inc oq_trk_inflight_win}
+interface leaves {trk_oq_np_hold} {trk_oq_np_hold}
 interface leaves {oq_lcq_np oq_lcq_np_enq} {oq_lcq_np oq_lcq_np_enq}
 interface leaves {oq_lcq_np_valid} {oq_lcq_np_valid}
 interface 40 {lcq_oq_np_ready} {lcq_oq_np_ready}
@@ -164,7 +165,7 @@ interface leaves {atm_flush_done} {}
 interface leaves {atm_trk_rd atm_trk_rd_valid} {atm_trk_rd atm_trk_rd_valid}
 interface 15 {trk_atm_rd_ready} {trk_atm_rd_ready}
 interface leaves {trk_atm_end} {trk_atm_end}
-interface leaves {atm_trk_done atm_trk_log} {atm_trk_done atm_trk_log}
+interface leaves {atm_trk_done atm_trk_done_lut atm_trk_log} {atm_trk_done atm_trk_done_lut atm_trk_log}
 interface leaves {atm_trk_done_win} {atm_trk_done_win}
 interface leaves {atm_trk_log_rec} {atm_trk_log_rec}
 interface leaves {trk_atm_log_ok} {trk_atm_log_ok}

@@ -48,6 +48,7 @@ module edy_atomic
     input  logic                       rw_atm_cpl_ready,
     output logic                       atm_trk_done,
     output logic       [WIN_IDX_W-1:0] atm_trk_done_win,
+    output logic                       atm_trk_done_lut,
     output logic                       atm_trk_log,
     input  logic                       trk_atm_log_ok,
 
@@ -880,6 +881,7 @@ module edy_atomic
       .rw_atm_cpl_ready  (rw_atm_cpl_ready),
       .atm_trk_done      (atm_trk_done),
       .atm_trk_done_win  (atm_trk_done_win),
+      .atm_trk_done_lut  (atm_trk_done_lut),
       .atm_trk_log       (atm_trk_log),
       .trk_atm_log_ok    (trk_atm_log_ok)
   );

@@ -40,6 +40,7 @@ module edy_atomic_cplq
 
     output logic                 atm_trk_done,
     output logic [WIN_IDX_W-1:0] atm_trk_done_win,
+    output logic                 atm_trk_done_lut,
 
     // Timeout of an atomic whose data had arrived, logged by the tracker
     output logic atm_trk_log,
@@ -538,6 +539,7 @@ module edy_atomic_cplq
   logic                     out_orphan_q;
   logic     [WIN_IDX_W-1:0] out_win_q;
   logic                     out_counted_q;
+  logic                     out_lut_q;
   logic                     out_leave;
   logic                     out_drop;
   logic                     abort_now;
@@ -558,6 +560,7 @@ module edy_atomic_cplq
   logic                 out_send_q;
   logic                 done_q;
   logic [WIN_IDX_W-1:0] done_win_q;
+  logic                 done_lut_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -567,11 +570,14 @@ module edy_atomic_cplq
       out_orphan_q  <= 1'b0;
       out_win_q     <= '0;
       out_counted_q <= 1'b0;
+      out_lut_q     <= 1'b0;
       done_q        <= 1'b0;
       done_win_q    <= '0;
+      done_lut_q    <= 1'b0;
     end else begin
       done_q     <= out_leave && out_counted_q;
       done_win_q <= out_win_q;
+      done_lut_q <= out_leave && out_lut_q;
       if (abort_take || lane_take) begin
         out_valid_q    <= 1'b1;
         out_send_q     <= abort_take ? !(abort_orphan_q[0] || err_atm_req_down) : !lane_orphan;
@@ -583,6 +589,7 @@ module edy_atomic_cplq
         out_orphan_q   <= abort_take ? (abort_orphan_q[0] || err_atm_req_down) : lane_orphan;
         out_win_q      <= abort_take ? abort_rec_q[0].win : lane_rec_q[lane_half].win;
         out_counted_q  <= abort_take ? abort_counted_q[0] : lane_counted_q[lane_half];
+        out_lut_q      <= abort_take ? !abort_counted_q[0] : !lane_counted_q[lane_half];
       end else if (head_pop) begin
         // A head answered through the lane only makes way
         out_valid_q    <= 1'b1;
@@ -595,6 +602,7 @@ module edy_atomic_cplq
         out_orphan_q   <= head_orphan || err_atm_req_down || head_answered_q;
         out_win_q      <= head_q.rec.win;
         out_counted_q  <= head_q.counted && !head_answered_q;
+        out_lut_q      <= !head_q.counted && !head_answered_q;
       end else if (out_leave) begin
         out_valid_q <= 1'b0;
         out_send_q  <= 1'b0;
@@ -607,11 +615,13 @@ module edy_atomic_cplq
 
   // The valid is a flop. In a cycle with the requester down the rewriter takes nothing, and
   // we count the completion as dropped. The end toward the tracker's in-flight count is
-  // registered with its window.
+  // registered with its window, and an atomic through a lookup entry ends on
+  // atm_trk_done_lut instead.
   assign atm_rw_cpl_valid = out_send_q;
   assign atm_rw_cpl       = out_q;
   assign atm_trk_done     = done_q;
   assign atm_trk_done_win = done_win_q;
+  assign atm_trk_done_lut = done_lut_q;
   assign cplq_idle        = (count_q == '0) && !out_valid_q && (abort_valid_q == '0);
 
 endmodule

@@ -1,4 +1,7 @@
-// Reads in flight per window of the requester side, and their register reads
+// Reads in flight per window of the requester side, and their register reads.
+// Beside them we count every crossing request of the side from its push into the
+// crossing queue to its end, lookup hits included, and hold the side's non-posted
+// header credits while NP_OPEN_HOLD or more are open.
 module edy_np_inflight
   import edy_pkg::*;
 #(
@@ -19,6 +22,14 @@ module edy_np_inflight
     input logic [WIN_IDX_W-1:0]                atm_trk_done_win,
     input logic [          1:0]                abt_done,
     input logic [          1:0][WIN_IDX_W-1:0] abt_done_win,
+
+    // Every crossing request, window and lookup hits alike
+    input  logic [N_SLOT-1:0] oq_trk_np_enq,
+    input  logic              svc_end,
+    input  logic              split_end,
+    input  logic [       1:0] abt_end,
+    input  logic              atm_trk_done_lut,
+    output logic              trk_oq_np_hold,
 
     // Register reads only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -81,6 +92,43 @@ module edy_np_inflight
       end
     end
   end
+
+  // Open requests. An emulated atomic ends on one of the engine's two flags. The
+  // credit return loads only in cycles in which this count, two cycles behind the
+  // pushes, is below NP_OPEN_HOLD, and with 2 pushes a cycle and the controller's
+  // NPH_ADV credits no more than NP_OPEN_HOLD + 5 + NPH_ADV requests are ever open.
+  localparam int unsigned OPEN_W = $clog2(NP_OPEN_MAX + 1);
+
+  logic [       1:0] open_up_q;
+  logic [       2:0] open_down_q;
+  logic [OPEN_W-1:0] open_q;
+  logic [OPEN_W-1:0] open_next;
+  logic              open_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_up_q   <= '0;
+      open_down_q <= '0;
+    end else begin
+      open_up_q   <= 2'(oq_trk_np_enq[0]) + 2'(oq_trk_np_enq[1]);
+      open_down_q <= 3'(svc_end) + 3'(split_end) + 3'(abt_end[0]) + 3'(abt_end[1]) +
+                     3'(atm_trk_done) + 3'(atm_trk_done_lut);
+    end
+  end
+
+  assign open_next = open_q + OPEN_W'(open_up_q) - OPEN_W'(open_down_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q      <= '0;
+      open_hold_q <= 1'b0;
+    end else begin
+      open_q      <= open_next;
+      open_hold_q <= open_next >= OPEN_W'(NP_OPEN_HOLD);
+    end
+  end
+
+  assign trk_oq_np_hold = open_hold_q;
 
   // In-flight count of window w at REG_WIN_BASE + 32w + WIN_OFS_INFLIGHT
   function automatic logic [31:0] inflight_read(input logic [REG_ADDR_W-1:0] addr,

@@ -18,6 +18,7 @@ module edy_np_path
     input  np_req_t       oq_trk_np,
     output logic          trk_oq_np_ready,
     input  logic    [1:0] oq_trk_np_enq,
+    output logic          trk_oq_np_hold,
 
     output logic    trk_tx_np_valid,
     output np_out_t trk_tx_np,
@@ -152,6 +153,7 @@ module edy_np_path
   logic                        rw_atm_cpl_ready;
   logic                        atm_trk_done;
   logic       [ WIN_IDX_W-1:0] atm_trk_done_win;
+  logic                        atm_trk_done_lut;
   logic                        atm_trk_log;
   logic                        trk_atm_log_ok;
   logic                        atm_lck_rel_valid;
@@ -177,6 +179,7 @@ module edy_np_path
       .trk_atm_end        (trk_atm_end),
       .atm_trk_done       (atm_trk_done),
       .atm_trk_done_win   (atm_trk_done_win),
+      .atm_trk_done_lut   (atm_trk_done_lut),
       .atm_trk_log        (atm_trk_log),
       .trk_atm_log_ok     (trk_atm_log_ok),
       .trk_lck_rel_valid  (trk_lck_rel_valid),
@@ -192,6 +195,8 @@ module edy_np_path
       .regs_trk_timeout_us(regs_trk_timeout_us),
       .oq_trk_inflight_inc(oq_trk_inflight_inc),
       .oq_trk_inflight_win(oq_trk_inflight_win),
+      .oq_trk_np_enq      (oq_trk_np_enq),
+      .trk_oq_np_hold     (trk_oq_np_hold),
       .err_trk_req_down   (err_trk_req_down),
       .err_trk_cpl_down   (err_trk_cpl_down),
       .trk_oq_age_tick    (trk_oq_age_tick),
@@ -270,6 +275,7 @@ module edy_np_path
       .rw_atm_cpl_ready  (rw_atm_cpl_ready),
       .atm_trk_done      (atm_trk_done),
       .atm_trk_done_win  (atm_trk_done_win),
+      .atm_trk_done_lut  (atm_trk_done_lut),
       .atm_trk_log       (atm_trk_log),
       .trk_atm_log_ok    (trk_atm_log_ok),
       .cfg_atm_bdf       (cfg_cpl_q.bdf),

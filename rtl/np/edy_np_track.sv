@@ -31,6 +31,7 @@ module edy_np_track
     output logic       [   N_LOCK-1:0] trk_atm_end,
     input  logic                       atm_trk_done,
     input  logic       [WIN_IDX_W-1:0] atm_trk_done_win,
+    input  logic                       atm_trk_done_lut,
     input  logic                       atm_trk_log,
     output logic                       trk_atm_log_ok,
 
@@ -61,6 +62,10 @@ module edy_np_track
 
     input logic [N_SLOT-1:0]                oq_trk_inflight_inc,
     input logic [N_SLOT-1:0][WIN_IDX_W-1:0] oq_trk_inflight_win,
+
+    // Pushes into the crossing queue, and the hold of its header credits
+    input  logic [N_SLOT-1:0] oq_trk_np_enq,
+    output logic              trk_oq_np_hold,
 
     input logic err_trk_req_down,
     input logic err_trk_cpl_down,
@@ -727,7 +732,8 @@ module edy_np_track
   end
 
   // In-flight counts per window and their register reads. A request through a lookup
-  // entry carries window 0 but was not counted, so its end counts nothing either.
+  // entry carries window 0 but was not counted, so its end counts nothing there. The
+  // count of open requests takes every end.
   logic [1:0]                abt_counted;
   logic [1:0][WIN_IDX_W-1:0] abt_done_win;
 
@@ -753,6 +759,12 @@ module edy_np_track
       .atm_trk_done_win   (atm_trk_done_win),
       .abt_done           (abt_done & abt_counted),
       .abt_done_win       (abt_done_win),
+      .oq_trk_np_enq      (oq_trk_np_enq),
+      .svc_end            (svc_fire && svc_request_done),
+      .split_end          (split_finished),
+      .abt_end            (abt_done),
+      .atm_trk_done_lut   (atm_trk_done_lut),
+      .trk_oq_np_hold     (trk_oq_np_hold),
       .regs_trk_req       (regs_trk_req),
       .trk_regs_rdata     (trk_regs_rdata)
   );

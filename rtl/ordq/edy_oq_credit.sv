@@ -1,5 +1,6 @@
 // Credit return of one class: sums the credits freed in a cycle and hands
-// them to the controller at most the port's width per cycle
+// them to the controller at most the port's width per cycle, holding the
+// header credits back while credit_hdr_hold is high
 module edy_oq_credit
   import edy_pkg::*;
 #(
@@ -9,6 +10,7 @@ module edy_oq_credit
     input  logic                       rst_n,
     input  logic [  N_SOURCE-1:0][1:0] credit_hdr_free,
     input  logic [  N_SOURCE-1:0][9:0] credit_data_free,
+    input  logic                       credit_hdr_hold,
     output logic [ HDR_RET_W-1:0]      credit_hdr_return,
     output logic [DATA_RET_W-1:0]      credit_data_return
 );
@@ -85,9 +87,9 @@ module edy_oq_credit
       credit_hdr_return <= '0;
       credit_data_return <= '0;
     end else begin
-      hdr_pend_q <= hdr_over ? hdr_rest : '0;
+      hdr_pend_q <= credit_hdr_hold ? hdr_total : (hdr_over ? hdr_rest : '0);
       data_pend_q <= data_over ? data_rest : '0;
-      credit_hdr_return <= hdr_out;
+      credit_hdr_return <= credit_hdr_hold ? '0 : hdr_out;
       credit_data_return <= data_out;
     end
   end

@@ -24,6 +24,7 @@ module edy_ord_queue
     input  logic                              trk_oq_np_ready,
     input  logic                              lcq_oq_np_ready,
     input  logic                              trk_oq_age_tick,
+    input  logic                              trk_oq_np_hold,
     input  logic                              err_oq_far_down,
     input  logic                              atm_oq_seq_take,
     output logic                              oq_tx_post_valid,
@@ -449,10 +450,12 @@ module edy_ord_queue
         2'(drop_posted_hdr[0])
       }),
       .credit_data_free({cross_ret_data, local_ret_data, drop_posted_data}),
+      .credit_hdr_hold(1'b0),
       .credit_hdr_return(oq_ctl_ph_return),
       .credit_data_return(oq_ctl_pd_return)
   );
 
+  // Non-posted header credits wait while the request path has too many requests open
   edy_oq_credit #(
       .N_SOURCE(4)
   ) u_np_credit (
@@ -462,6 +465,7 @@ module edy_ord_queue
         2'(cross_np_ret_hdr), 2'(local_np_ret_hdr), 2'(drop_np_hdr[1]), 2'(drop_np_hdr[0])
       }),
       .credit_data_free({10'(cross_np_ret_data), 10'(local_np_ret_data), drop_np_data}),
+      .credit_hdr_hold(trk_oq_np_hold),
       .credit_hdr_return(oq_ctl_nph_return),
       .credit_data_return(oq_ctl_npd_return)
   );

@@ -45,6 +45,11 @@ package edy_pkg;
   localparam int unsigned HDR_RET_W = 2;
   localparam int unsigned DATA_RET_W = 10;
 
+  // Crossing requests of a side open toward the far side: non-posted header
+  // credits are held from NP_OPEN_HOLD on, so no more than NP_OPEN_MAX are open
+  localparam int unsigned NP_OPEN_HOLD = 480;
+  localparam int unsigned NP_OPEN_MAX = 560;
+
   // Posted data buffer rows: D/4 + 2H
   localparam int unsigned POST_ROWS = PD_ADV / 4 + 2 * PH_ADV;
 

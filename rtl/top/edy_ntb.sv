@@ -330,6 +330,7 @@ module edy_ntb
   np_req_t                                     oq_trk_np          [N_SIDE];
   logic                                        trk_oq_np_ready    [N_SIDE];
   logic        [           1:0]                oq_trk_np_enq      [N_SIDE];
+  logic                                        trk_oq_np_hold     [N_SIDE];
   logic                                        oq_lcq_np_valid    [N_SIDE];
   np_req_t                                     oq_lcq_np          [N_SIDE];
   logic                                        lcq_oq_np_ready    [N_SIDE];
@@ -450,6 +451,7 @@ module edy_ntb
         .trk_oq_np_ready    (trk_oq_np_ready[s]),
         .lcq_oq_np_ready    (lcq_oq_np_ready[s]),
         .trk_oq_age_tick    (trk_oq_age_tick[s]),
+        .trk_oq_np_hold     (trk_oq_np_hold[s]),
         .err_oq_far_down    (err_down[F]),
         .atm_oq_seq_take    (atm_oq_seq_take[s]),
         .oq_tx_post_valid   (oq_tx_post_valid[s]),
@@ -631,6 +633,7 @@ module edy_ntb
         .err_trk_req_down   (err_down[s]),
         .err_trk_cpl_down   (err_down[F]),
         .trk_oq_np_ready    (trk_oq_np_ready[s]),
+        .trk_oq_np_hold     (trk_oq_np_hold[s]),
         .trk_tx_np_valid    (trk_tx_np_valid[s]),
         .trk_tx_np          (trk_tx_np[s]),
         .trk_oq_age_tick    (trk_oq_age_tick[s]),
