@@ -18,3 +18,4 @@ rtl/bind/edy_tx_arb_chk.sv
 rtl/bind/edy_xlate_chk.sv
 rtl/bind/edy_lock_chk.sv
 rtl/bind/edy_atomic_chk.sv
+rtl/bind/edy_ntb_chk.sv

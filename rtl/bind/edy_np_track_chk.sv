@@ -70,7 +70,20 @@ module edy_np_track_chk
     // Completions of the atomic engine
     input logic     atm_rw_cpl_valid,
     input atm_cpl_t atm_rw_cpl,
-    input logic     rw_atm_cpl_ready
+    input logic     rw_atm_cpl_ready,
+
+    // Open requests and what holds them
+    input logic [9:0]       open_q,
+    input logic [1:0]       open_up_q,
+    input logic [2:0]       open_down_q,
+    input logic             trk_oq_np_hold,
+    input logic             lck_flush_done,
+    input logic             atm_flush_done,
+    input logic             split_busy,
+    input logic             look_valid_q,
+    input logic             svc_valid_q,
+    input logic [1:0]       abt_valid_q,
+    input logic [N_TAG-1:0] tag_served_q
 );
 
   // Checks are armed by the first reset. Flops start from random values and
@@ -612,6 +625,36 @@ module edy_np_track_chk
   a_trk_end_by_bound :
   assert property (@(posedge clk) disable iff (!armed) !trk_late);
 
+  // Open requests: never below zero, the hold set from the count, and the count back at zero
+  // once the crossing queue, the lock stage, the tracker and the engine have held nothing for
+  // OPEN_EMPTY_CYCLES, as every end reaches the count within three cycles
+  localparam int unsigned OPEN_EMPTY_CYCLES = 4;
+
+  logic       path_empty;
+  logic [2:0] empty_run_q;
+
+  assign path_empty = (enq_total == take_total) && lck_flush_done && atm_flush_done &&
+                      !split_busy && !look_valid_q && !svc_valid_q && (abt_valid_q == '0) &&
+                      ((tag_alloc_q & ~tag_served_q) == '0) && (oq_trk_np_enq == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) empty_run_q <= '0;
+    else if (!path_empty) empty_run_q <= '0;
+    else if (empty_run_q != '1) empty_run_q <= empty_run_q + 3'd1;
+  end
+
+  a_open_no_underflow :
+  assert property (@(posedge clk) disable iff (!armed)
+      11'(open_q) + 11'(open_up_q) >= 11'(open_down_q));
+  a_open_hold :
+  assert property (@(posedge clk) disable iff (!armed)
+      trk_oq_np_hold == (open_q >= 10'(NP_OPEN_HOLD)));
+  a_open_exact :
+  assert property (@(posedge clk) disable iff (!armed)
+      32'(empty_run_q) >= OPEN_EMPTY_CYCLES |-> open_q == '0);
+
+  c_open_hold :
+  cover property (@(posedge clk) disable iff (!armed) trk_oq_np_hold);
   c_trk_late_end :
   cover property (@(posedge clk) disable iff (!armed) trk_late_end);
   c_abort_pair :
@@ -667,6 +710,17 @@ bind edy_np_path edy_np_track_chk #(
     .abort_wdata        (u_rw.u_abort.abort_hdr),
     .atm_rw_cpl_valid   (atm_rw_cpl_valid),
     .atm_rw_cpl         (atm_rw_cpl),
-    .rw_atm_cpl_ready   (rw_atm_cpl_ready)
+    .rw_atm_cpl_ready   (rw_atm_cpl_ready),
+    .open_q             (u_trk.u_inflight.open_q),
+    .open_up_q          (u_trk.u_inflight.open_up_q),
+    .open_down_q        (u_trk.u_inflight.open_down_q),
+    .trk_oq_np_hold     (trk_oq_np_hold),
+    .lck_flush_done     (lck_flush_done),
+    .atm_flush_done     (atm_flush_done),
+    .split_busy         (u_trk.split_busy),
+    .look_valid_q       (u_trk.look_valid_q),
+    .svc_valid_q        (u_trk.svc_valid_q),
+    .abt_valid_q        (u_trk.abt_valid_q),
+    .tag_served_q       (u_trk.tag_served_q)
 );
 // verilator lint_on UNUSEDSIGNAL

@@ -15,6 +15,7 @@ module edy_ord_queue_chk
     input logic                       trk_oq_np_ready,
     input logic                       lcq_oq_np_ready,
     input logic                       err_oq_far_down,
+    input logic                       trk_oq_np_hold,
     input logic                       oq_tx_post_valid,
     input post_hdr_t                  oq_tx_post_hdr,
     input logic      [           1:0] oq_tx_row_valid,
@@ -151,6 +152,11 @@ module edy_ord_queue_chk
   a_npd_in_credit :
   assert property (@(posedge clk) disable iff (!armed)
     npd_received - npd_returned_q <= 32'(NPD_ADV));
+
+  // No non-posted header credit leaves in the cycle after a hold. Held credits stay pending,
+  // and a_nph_in_credit catches any that are lost once traffic resumes.
+  a_nph_held :
+  assert property (@(posedge clk) disable iff (!armed) trk_oq_np_hold |=> oq_ctl_nph_return == '0);
 
   // Slot protocol of the translation stage
   for (genvar s = 0; s < N_SLOT; s++) begin : g_slot
@@ -323,6 +329,7 @@ bind edy_ord_queue edy_ord_queue_chk u_edy_ord_queue_chk (
     .trk_oq_np_ready(trk_oq_np_ready),
     .lcq_oq_np_ready(lcq_oq_np_ready),
     .err_oq_far_down(err_oq_far_down),
+    .trk_oq_np_hold(trk_oq_np_hold),
     .oq_tx_post_valid(oq_tx_post_valid),
     .oq_tx_post_hdr(oq_tx_post_hdr),
     .oq_tx_row_valid(oq_tx_row_valid),
