@@ -26,13 +26,14 @@ TESTS_tags256 := $(TESTS_common) test_reads_every_size test_small_alignments \
   test_inflight_counts test_far_down_mixed_paths test_atomic_errors test_atomic_timeout \
   test_atomic_reads_slow_egress test_engine_ends_pass_tracker_ends \
   test_inflight_counts_lookup \
-  test_timeout_log_has_no_header
+  test_timeout_log_has_no_header test_open_count_every_end
 TESTS_tags32 := $(TESTS_common)
 TESTS_timeout64 := test_timeout_64ms
 # The atomic tests of the default build alone, for the mutants of the atomic engine
 TESTS_atomics := test_atomic_ops test_atomic_hot_line test_atomic_errors test_atomic_timeout \
   test_atomic_far_down test_containment_full_tables
-TESTS_tags512 := $(TESTS_common) test_flush_512_tags_in_400_cycles test_far_down_mixed_paths
+TESTS_tags512 := $(TESTS_common) test_flush_512_tags_in_400_cycles test_far_down_mixed_paths \
+  test_open_hold_at_480
 TESTS_locks64 := $(TESTS_atomics) test_engine_ends_pass_tracker_ends \
   test_atomic_timeouts_together_in_engine test_atomic_timeouts_together_in_queue \
   test_atomic_timeouts_together_behind_waiting_head \

@@ -2007,3 +2007,157 @@ async def test_completion_cut_in_header_beat(dut):
         assert not events_of(bench, ERR_UNEXP_CPL), f"case {index}: completion logged as unexpected"
     bench.cpl_down = 0
     bench.finish()
+
+
+# Open requests and the hold of the requester's non-posted header credits
+
+PKG_TEXT = PKG.read_text()
+NP_OPEN_HOLD = int(re.search(r"NP_OPEN_HOLD\s*=\s*(\d+)", PKG_TEXT).group(1))
+
+
+def open_count(dut):
+    return int(dut.u_trk.u_inflight.open_q.value)
+
+
+async def settle_open(bench, want, what, cycles=12):
+    """Run a few cycles, then the count must be the test's own tally."""
+    await bench.run(cycles)
+    got = open_count(bench.dut)
+    assert got == want, f"{what}: {got} requests counted open, expected {want}"
+    hold = int(bench.dut.trk_oq_np_hold.value)
+    assert hold == int(want >= NP_OPEN_HOLD), f"{what}: hold {hold} with {want} requests open"
+
+
+def forget_held(held):
+    """Pieces that the bridge ended itself are never answered, and their tags are free again."""
+    for piece in held:
+        piece["finished"] = True
+    held.clear()
+
+
+def answer_held(bench, held):
+    for piece in held:
+        for delay, tlp in bench.far_execute(piece):
+            tlp["finishes"] = piece
+            bench.schedule(delay, tlp)
+    held.clear()
+
+
+@np_test
+async def test_open_count_every_end(dut):
+    """The count of open requests takes every crossing request, through a window or a lookup
+    entry, and gives it back once at its end: reads and native and emulated atomics answered by
+    the far host, the same aborted by a far drop, reads that time out with a tag or arrive
+    expired, and reads orphaned by a requester drop."""
+    bench = AtomicBench(dut, seed=149, n_tag=N_TAG)
+    await bench.reset()
+    held = []
+    bench.far_policy = lambda piece: held.append(piece) or []
+
+    def add_mix(base, lookup_too=True):
+        added = 0
+        for lut_hit in ((0, 1) if lookup_too else (0,)):
+            for index in range(5):
+                bench.add_read(base + 0x10_0000 * lut_hit + index * 4096, 1 + 40 * (index % 3),
+                               win=0 if lut_hit else 1 + index % 3)
+                bench.requests[-1]["lut_hit"] = lut_hit
+                added += 1
+            for index in range(4):
+                native = index % 2 == 0
+                bench.add_atomic(base + 0x10_0000 * lut_hit + 0x8_0000 + index * 4096,
+                                 KIND_FETCHADD, (index + 1).to_bytes(8, "little"), native,
+                                 win=0 if lut_hit else 2)
+                bench.requests[-1]["lut_hit"] = lut_hit
+                added += 1
+        return added
+
+    # Answered by the far host
+    total = add_mix(0x5_0000_0000)
+    await settle_open(bench, total, "held by the far host", 150)
+    answer_held(bench, held)
+    assert await bench.run_until(bench.all_done, 3000), "answered requests did not finish"
+    await settle_open(bench, 0, "after the answers")
+
+    # Aborted by a far drop
+    total = add_mix(0x6_0000_0000)
+    for check in list(bench.checks.values())[-total:]:
+        check.expect_status = CPL_CA
+        check.status_at = 0
+        check.bridge_status = True
+        check.abort_anywhere = True
+    await settle_open(bench, total, "before the far drop", 150)
+    bench.cpl_down = 1
+    assert await bench.run_until(bench.all_done, 2000), "far drop did not end the requests"
+    await settle_open(bench, 0, "after the far drop")
+    forget_held(held)
+    assert await bench.run_until(lambda: bench.flush_done, 200), "flush not done"
+    bench.cpl_down = 0
+    await bench.run(20)
+
+    # Timeouts, with a tag and on arrival
+    bench.timeout_us = 1
+    for lut_hit in (0, 1):
+        bench.add_read(0x7_0000_0000 + lut_hit * 4096, 8, win=3, expect_status=CPL_CA, status_at=0,
+                       bridge_status=True)
+        bench.requests[-1]["lut_hit"] = lut_hit
+        bench.add_read(0x7_0001_0000 + lut_hit * 4096, 8, win=3, age=AGE_EXPIRED,
+                       expect_status=CPL_CA, status_at=0, bridge_status=True, pieces=False)
+        bench.requests[-1]["lut_hit"] = lut_hit
+    await settle_open(bench, 2, "waiting for their timeout", 100)
+    assert await bench.run_until(bench.all_done, 4 * US), "reads did not time out"
+    await settle_open(bench, 0, "after the timeouts")
+    bench.timeout_us = 50000
+    forget_held(held)
+    await bench.run(20)
+
+    # Orphans of a requester drop, answered after it
+    for lut_hit in (0, 1):
+        for index in range(3):
+            bench.add_read(0x8_0000_0000 + lut_hit * 0x10_0000 + index * 4096, 16, win=1,
+                           expect_nothing=True)
+            bench.requests[-1]["lut_hit"] = lut_hit
+    await settle_open(bench, 6, "before the requester drop", 60)
+    bench.req_down = 1
+    await bench.run(10)
+    bench.req_down = 0
+    answer_held(bench, held)
+    await settle_open(bench, 0, "after the orphans' answers", 300)
+    bench.finish()
+
+
+@np_test
+async def test_open_hold_at_480(dut):
+    """The hold rises when the 480th open request enters the crossing queue and falls when the
+    first of them ends. Every read holds a tag, so the build needs 512."""
+    assert N_TAG >= NP_OPEN_HOLD, f"{N_TAG} tags cannot hold {NP_OPEN_HOLD} reads"
+    bench = Bench(dut, seed=151, n_tag=N_TAG)
+    await bench.reset()
+    held = []
+    bench.far_policy = lambda piece: held.append(piece) or []
+    for index in range(NP_OPEN_HOLD - 1):
+        bench.add_read(0x9_0000_0000 + index * 4096, 1, win=index % 2)
+        bench.requests[-1]["lut_hit"] = index % 3 == 0
+    await settle_open(bench, NP_OPEN_HOLD - 1, "one short of the hold", 2 * NP_OPEN_HOLD)
+    bench.add_read(0x9_1000_0000, 1, win=1)
+    await settle_open(bench, NP_OPEN_HOLD, "at the hold", 6)
+    first = held.pop(0)
+    for delay, tlp in model_answer(bench, first):
+        bench.schedule(delay, tlp)
+    assert await bench.run_until(lambda: not int(dut.trk_oq_np_hold.value), 100), "hold stayed up"
+    await settle_open(bench, NP_OPEN_HOLD - 1, "after one end", 4)
+    while held or not bench.all_done():
+        for piece in held:
+            for delay, tlp in model_answer(bench, piece):
+                bench.schedule(delay, tlp)
+        held.clear()
+        await bench.run(50)
+        assert bench.cycle < 200_000, "reads did not finish"
+    await settle_open(bench, 0, "after every answer")
+    bench.finish()
+
+
+def model_answer(bench, piece):
+    plan = model.completer_split(piece, 64, "whole", bench.rng)
+    tlp = completion_tlp(piece, plan[0])
+    tlp["finishes"] = piece
+    return [(1, tlp)]

@@ -85,6 +85,11 @@ class Bench:
         # Credits per class: consumed by starts, returned by the bridge
         self.consumed = {"ph": 0, "pd": 0, "nph": 0, "npd": 0}
         self.returned = {"ph": 0, "pd": 0, "nph": 0, "npd": 0}
+        # Hold of the non-posted header credits from the request path, and the
+        # credits returned while it was high
+        self.np_hold = 0
+        self.np_hold_before = 0
+        self.returned_held = {"ph": 0, "pd": 0, "nph": 0, "npd": 0}
 
         # Expected queue contents
         self.xp_hdr = deque()
@@ -386,6 +391,7 @@ class Bench:
         dut.trk_oq_age_tick.value = tick
         dut.err_oq_far_down.value = self.far_down
         dut.atm_oq_seq_take.value = atm_take
+        dut.trk_oq_np_hold.value = self.np_hold
 
         await ReadOnly()
 
@@ -453,6 +459,11 @@ class Bench:
             self.returned[key] += value(port)
             if self.returned[key] > self.consumed[key]:
                 self.fail(f"{key} credits returned {self.returned[key]} > received {self.consumed[key]}")
+            if self.np_hold_before:
+                self.returned_held[key] += value(port)
+        if self.np_hold_before and value(dut.oq_ctl_nph_return):
+            self.fail(f"{value(dut.oq_ctl_nph_return)} non-posted header credits returned while held")
+        self.np_hold_before = self.np_hold
 
         self.done_given += done
         self.ticks += tick
@@ -499,7 +510,7 @@ async def reset(dut):
     dut.xl_oq_steer.value = 0
     for name in ("tx_oq_post_ready", "tx_oq_row_pop", "regs_oq_post_ready", "regs_oq_row_pop",
                  "regs_oq_post_done", "trk_oq_np_ready", "lcq_oq_np_ready", "trk_oq_age_tick",
-                 "err_oq_far_down", "atm_oq_seq_take"):
+                 "err_oq_far_down", "atm_oq_seq_take", "trk_oq_np_hold"):
         getattr(dut, name).value = 0
     for _ in range(3):
         await RisingEdge(dut.clk)
@@ -875,4 +886,50 @@ async def test_posted_header_room(dut):
     bench.p_tx_ready = 1.0
     await bench.drain()
     assert bench.taken["XP"] == 80
+    finish(bench)
+
+
+@cocotb.test()
+async def test_np_credit_hold(dut):
+    """Non-posted header credits stop while the request path holds them and all come back after,
+    with posted and non-posted data credits flowing meanwhile."""
+    await reset(dut)
+    bench = Bench(dut, seed_of("np_hold"))
+    bench.mix = {"XP": 2, "LP": 1, "XN": 6, "LN": 3, "NDROP": 1}
+    bench.p_np_ready = 0.8
+    await bench.run(300)
+
+    # Each hold lasts long enough that the controller runs out of header credits. The
+    # credits freed meanwhile must all be pending, and come back at three a cycle.
+    for hold_cycles in (400, 37, 250):
+        before = dict(bench.returned_held)
+        bench.np_hold = 1
+        await bench.run(hold_cycles)
+        held = {key: bench.returned_held[key] - before[key] for key in before}
+        outstanding = bench.consumed["nph"] - bench.returned["nph"]
+        dut._log.info("hold of %d cycles: %d headers outstanding, returned meanwhile %s",
+                      hold_cycles, outstanding, held)
+        if hold_cycles >= 250:
+            assert outstanding == NPH_ADV, f"only {outstanding} headers outstanding after a long hold"
+            assert held["npd"] > 0 and held["ph"] > 0, "data or posted credits stopped with the hold"
+        bench.np_hold = 0
+        queued = len(bench.xn) + len(bench.ln)
+        start = bench.returned["nph"]
+        await bench.run(2)
+        back = 0
+        for _ in range((NPH_ADV + 2) // 3 + 2):
+            await bench.step()
+            back = bench.returned["nph"] - start
+        if hold_cycles >= 250:
+            want = NPH_ADV - queued
+            assert back >= want, f"{back} of {want} freed headers back after the hold"
+        await bench.run(200)
+
+    # A hold that toggles every few cycles loses or repeats nothing
+    for cycle in range(1500):
+        bench.np_hold = int((cycle // bench.rng.choice((1, 2, 5))) % 2 == 0)
+        await bench.step()
+    bench.np_hold = 0
+    await bench.drain()
+    assert bench.returned == bench.consumed, f"credits {bench.returned} of {bench.consumed}"
     finish(bench)
