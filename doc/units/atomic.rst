@@ -352,6 +352,10 @@ Ports
      - An atomic finished toward its requester, for the window's in-flight count, from flops a
        cycle after it left the queue. An atomic through a lookup entry was never counted, so it
        raises nothing here, and its read carries the request's ``lut_hit`` for the same reason.
+   * - ``atm_trk_done_lut``
+     - out
+     - An atomic through a lookup entry finished, in the same cycle ``atm_trk_done`` would have
+       pulsed, for the tracker's count of open requests
    * - ``atm_trk_log``, ``trk_atm_log_ok``
      - out, in
      - Timeout of an atomic whose data had arrived, for the tracker's log, from flops a cycle

@@ -572,6 +572,60 @@ any other address in the tracker's reach reads 0. The steps of a cycle are
 counted per window and added in the next cycle, so a count lags its events by
 one cycle.
 
+Open requests
+-------------
+
+Beside the window counts, ``edy_np_inflight`` keeps one count of every crossing
+request of the requester side, through a window or a lookup entry alike. It
+rises with ``oq_trk_np_enq``, the push into the crossing queue, so it includes
+the requests still in that queue, in the lock stage and in the engine. It falls
+once per request, at the same ends as the window counts but without the
+``tag_counted_q`` qualifier:
+
+.. list-table::
+   :header-rows: 1
+
+   * - End
+     - Event
+   * - last piece served (forwarded, status, timeout, bridge abort, or dropped as an orphan)
+     - ``svc_fire`` with ``svc_request_done``
+   * - finished in the splitter without a tag, or after a served piece
+     - ``split_finished``
+   * - abort lane, when the aborted piece is the read's last
+     - ``abt_done``
+   * - emulated atomic answered or aborted by the engine
+     - ``atm_trk_done`` (window) or ``atm_trk_done_lut`` (lookup entry)
+
+An emulated atomic whose read ends without data ends in the tracker, and the
+engine only releases its line, so it is counted once. A read aborted on an abort
+lane while later pieces are still chained ends at its last piece, which the
+service drops. Like the window counts, the steps of a cycle are registered
+before they are added.
+
+The flop ``trk_oq_np_hold`` is loaded from the new count in the same cycle,
+high from NP_OPEN_HOLD (480) open requests on, and goes to the ordering queue
+of the requester side. That queue keeps the side's non-posted header credits
+pending while it is high (the ordering queue description, section Credits).
+A credit return is therefore loaded only in a cycle in which the count of two
+cycles before was at most 479, and by then at most six more requests can have
+been pushed. Every request that can follow takes a credit that the controller
+already holds, so at most 479 + 6 + 64 = 549 requests are counted open, within
+NP_OPEN_MAX (560). The count ends where the tracker or the engine hands the end
+to the rewriter, so a few ends queued in the rewriter are open toward the
+requester but no longer counted. Builds of up to 256 tags hold fewer than 480
+requests toward a side and never raise the hold.
+
+For example, at 512 tags a host that sends one read after another meets the
+hold with its 480th read, and no more than 69 further requests can enter until
+some of them end. Without the hold, every tag, every lock entry, the side queue
+and the credits held 676 requests toward the far side.
+
+The bound checker (``edy_np_track_chk``) asserts that the count never steps
+below zero, that ``trk_oq_np_hold`` equals the count at or above 480, and that
+the count is zero once the crossing queue, the lock stage, the tracker and the
+engine have held nothing for four cycles. The bound of 560 needs the
+controller's credits, so ``edy_ntb_chk`` asserts it at the top level.
+
 Tracker to rewriter
 -------------------
 
@@ -621,7 +675,8 @@ it, and the budgets themselves are in the constraints.
      - one gate in the tracker, the choice (three levels of the lock stage's flops and the
        registered configuration) in the path
    * - ``atm_trk_rd``, ``trk_atm_rd_ready``, ``trk_atm_end``, ``trk_atm_log_ok``,
-       ``atm_trk_done``, ``atm_trk_done_win``, ``atm_trk_log``, ``atm_trk_log_rec``
+       ``atm_trk_done``, ``atm_trk_done_win``, ``atm_trk_done_lut``, ``atm_trk_log``,
+       ``atm_trk_log_rec``
      - engine and tracker
      - leave a flop (``trk_atm_rd_ready`` through one gate)
    * - ``lck_atm``, ``lck_atm_valid``
@@ -637,7 +692,8 @@ it, and the budgets themselves are in the constraints.
      - rewriter and tracker
      - leave a flop
    * - ``rw_tx_cpl``, ``rw_tx_row``, ``rw_tx_abort`` and their valids, ``trk_tx_np``,
-       ``atm_tx_post_row``, ``atm_tx_post_hdr``, ``trk_oq_age_tick``, ``trk_err_evt``
+       ``atm_tx_post_row``, ``atm_tx_post_hdr``, ``trk_oq_age_tick``, ``trk_oq_np_hold``,
+       ``trk_err_evt``
      - path to egress and ordering queue
      - leave a flop (the write's number passes the engine as a wire)
    * - ``trk_tx_np_valid``, ``atm_tx_post_valid``

@@ -207,6 +207,16 @@ that leaves frees a credit only if its end has gone, and an end only if its head
 example, with the egress holding its header ready low, 64 one-row writes fill the header queue
 and all their rows are taken, but no header credit goes back until the egress takes headers.
 
+The request path of the same side can hold the non-posted header credits back
+(``trk_oq_np_hold``, high while 480 or more of the side's crossing requests are open, the
+tracker description, section Open requests). While the input is high the non-posted accumulator
+returns no header credit and keeps every freed one pending, local requests and dropped TLPs
+included. The input comes from a flop and acts on the return register directly, so the return
+port shows zero from the cycle after the hold. Once the hold falls, the pending credits leave at
+3 per cycle. Non-posted data credits and all posted credits are never held. For example, if 20
+requests leave the crossing queue during a hold of 100 cycles, nothing goes back for them until
+the hold falls, and then 3, 3, 3, 3, 3, 3 and 2 headers in seven cycles.
+
 Far side down
 -------------
 
@@ -344,7 +354,7 @@ and the local completer's readies and the atomic engine's number take, which are
      - a select among registered end flags by the late end pop count
    * - ``xl_oq_slot``, ``xl_oq_steer``, ``tx_oq_post_ready``, ``tx_oq_row_pop``,
        ``regs_oq_post_ready``, ``regs_oq_row_pop``, ``regs_oq_post_done``, ``err_oq_far_down``,
-       ``trk_oq_age_tick``
+       ``trk_oq_age_tick``, ``trk_oq_np_hold``
      - driven from flops
      - steering, head takes, late pop registers
    * - ``trk_oq_np_ready``, ``lcq_oq_np_ready``, ``atm_oq_seq_take``
@@ -407,8 +417,8 @@ checks every output: headers and sequence numbers, row contents, last flags and 
 operands and ages, local-order stamps, window increments, ``oq_seq_count``, ``oq_atm_seq`` against a random stream
 of atomic takes and the credit returns. The bound checkers check the queue bounds, credits never
 returned ahead of use, sequence numbers rising with every crossing write, offers held until taken,
-crossing headers offered regardless of non-posted state and no crossing request offered while the
-flush is reported done.
+crossing headers offered regardless of non-posted state, no crossing request offered while the
+flush is reported done and no non-posted header credit returned in the cycle after a hold.
 
 =====================================  ==============================================================
 Test                                   What it shows
@@ -436,4 +446,8 @@ far_down_requests_behind_local_writes  40 crossing requests behind 30 local writ
                                        is back wait for their local writes again
 posted_header_room                     rows of 80 one-row writes taken with no header taken: 64
                                        headers held and no more sent until the egress takes headers
+np_credit_hold                         non-posted header credits stop in the cycle after the hold
+                                       rises while data and posted credits flow, every freed header
+                                       comes back within 26 cycles of its fall, and a hold toggled
+                                       every few cycles loses or repeats none
 =====================================  ==============================================================
