@@ -259,18 +259,22 @@ back as usual.
 Non-posted header credits are also held back while many of a side's requests
 are open toward the far side. A non-posted request that hits a window or a
 lookup entry is open from the end of its TLP until its last completion or its
-Completer Abort has been sent toward the requester, or discarded because the
-requester's link is down. While 480 or more of a side's requests are open, the
-bridge returns none of that side's non-posted header credits, and the credits
-freed meanwhile are returned once fewer are open. Requests to the bridge's own
-BARs are not counted, but their credits are held back with the others. The
-count follows the TLPs by some cycles, so credits freed while it catches up
-may still come back. With the controller's 64 non-posted header credits, at
-most 560 requests of a side are therefore open at any time, not counting those
-whose last completion is already queued toward the requester, and the
-link-down bound of 400 cycles is sized for that number (see Link down). A
-build of up to 256 tags holds fewer than 480 requests toward a side, so its
-credits are never held back for this reason.
+Completer Abort is queued toward the requester, or until it is discarded
+because the requester's link is down. While 448 or more of a side's requests
+are open, the bridge returns none of that side's non-posted header credits,
+and the credits freed meanwhile are returned once fewer are open. Requests to
+the bridge's own BARs are not counted, but their credits are held back with
+the others. The count follows the TLPs by some cycles, so credits freed while
+it catches up may still come back. With the controller's 64 non-posted header
+credits, at most 528 requests of a side are open at any time, and the
+link-down bound of 400 cycles is sized for that number (see Link down).
+
+At the ports, a request is seen to end when its last completion or Completer
+Abort leaves on TX. Up to 29 requests of a side can have their last completion
+queued and not yet sent, so credits can come back while up to 476 requests are
+unanswered there, and up to 557 can be unanswered at once. A build of up to
+256 tags holds fewer than 448 requests toward a side, so its credits are never
+held back for this reason.
 
 Transmit credits and ready
 --------------------------
@@ -906,7 +910,7 @@ header, because the bridge can send nothing while that controller stalls.
 Completions already queued toward the requester (the rewriter's piece in
 progress, up to four of its completion headers of at most 512 bytes each, and
 a local completion that the egress has begun, of up to the requester's
-Max_Payload_Size) leave first. The bound holds for the 560 requests that can be open
+Max_Payload_Size) leave first. The bound holds for the 528 requests that can be open
 toward a side behind all of these. A read that the drop cut short, because part of
 it was still outstanding toward the down side or not yet sent there, ends with
 one Completer Abort covering every byte that has not left toward the requester

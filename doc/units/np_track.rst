@@ -603,27 +603,32 @@ service drops. Like the window counts, the steps of a cycle are registered
 before they are added.
 
 The flop ``trk_oq_np_hold`` is loaded from the new count in the same cycle,
-high from NP_OPEN_HOLD (480) open requests on, and goes to the ordering queue
+high from NP_OPEN_HOLD (448) open requests on, and goes to the ordering queue
 of the requester side. That queue keeps the side's non-posted header credits
 pending while it is high (the ordering queue description, section Credits).
 A credit return is therefore loaded only in a cycle in which the count of two
-cycles before was at most 479, and by then at most six more requests can have
+cycles before was at most 447, and by then at most six more requests can have
 been pushed. Every request that can follow takes a credit that the controller
-already holds, so at most 479 + 6 + 64 = 549 requests are counted open, within
-NP_OPEN_MAX (560). The count ends where the tracker or the engine hands the end
-to the rewriter, so a few ends queued in the rewriter are open toward the
-requester but no longer counted. Builds of up to 256 tags hold fewer than 480
+already holds, so at most 447 + 6 + 64 = 517 requests are counted open, within
+NP_OPEN_MAX (528). The count ends where the tracker or the engine hands the end
+to the rewriter. Up to 29 requests whose end is counted can still wait there or
+in the egress for TX: 11 on the completion path (the command and engine
+buffers, the piece stage, the header queue and the egress's head), 10 on the
+abort path (the abort buffer's pairs, the output pair and the egress's abort
+queue) and 8 in the egress's beat stage (four beats of two TLPs). Every one of
+these buffers takes an end only on its registered ready. At the ports a credit
+can therefore come back while up to 476 requests are unanswered. Builds of up to 256 tags hold fewer than 448
 requests toward a side and never raise the hold.
 
 For example, at 512 tags a host that sends one read after another meets the
-hold with its 480th read, and no more than 69 further requests can enter until
+hold with its 448th read, and no more than 69 further requests can enter until
 some of them end. Without the hold, every tag, every lock entry, the side queue
 and the credits held 676 requests toward the far side.
 
 The bound checker (``edy_np_track_chk``) asserts that the count never steps
-below zero, that ``trk_oq_np_hold`` equals the count at or above 480, and that
+below zero, that ``trk_oq_np_hold`` equals the count at or above 448, and that
 the count is zero once the crossing queue, the lock stage, the tracker and the
-engine have held nothing for four cycles. The bound of 560 needs the
+engine have held nothing for four cycles. The bound of 528 needs the
 controller's credits, so ``edy_ntb_chk`` asserts it at the top level.
 
 Tracker to rewriter

@@ -208,7 +208,7 @@ example, with the egress holding its header ready low, 64 one-row writes fill th
 and all their rows are taken, but no header credit goes back until the egress takes headers.
 
 The request path of the same side can hold the non-posted header credits back
-(``trk_oq_np_hold``, high while 480 or more of the side's crossing requests are open, the
+(``trk_oq_np_hold``, high while 448 or more of the side's crossing requests are open, the
 tracker description, section Open requests). While the input is high the non-posted accumulator
 returns no header credit and keeps every freed one pending, local requests and dropped TLPs
 included. The input comes from a flop and acts on the return register directly, so the return

@@ -47,8 +47,8 @@ package edy_pkg;
 
   // Crossing requests of a side open toward the far side: non-posted header
   // credits are held from NP_OPEN_HOLD on, so no more than NP_OPEN_MAX are open
-  localparam int unsigned NP_OPEN_HOLD = 480;
-  localparam int unsigned NP_OPEN_MAX = 560;
+  localparam int unsigned NP_OPEN_HOLD = 448;
+  localparam int unsigned NP_OPEN_MAX = 528;
 
   // Posted data buffer rows: D/4 + 2H
   localparam int unsigned POST_ROWS = PD_ADV / 4 + 2 * PH_ADV;

@@ -33,7 +33,7 @@ TESTS_timeout64 := test_timeout_64ms
 TESTS_atomics := test_atomic_ops test_atomic_hot_line test_atomic_errors test_atomic_timeout \
   test_atomic_far_down test_containment_full_tables
 TESTS_tags512 := $(TESTS_common) test_flush_512_tags_in_400_cycles test_far_down_mixed_paths \
-  test_open_hold_at_480
+  test_open_hold_level
 TESTS_locks64 := $(TESTS_atomics) test_engine_ends_pass_tracker_ends \
   test_atomic_timeouts_together_in_engine test_atomic_timeouts_together_in_queue \
   test_atomic_timeouts_together_behind_waiting_head \

@@ -2126,8 +2126,8 @@ async def test_open_count_every_end(dut):
 
 
 @np_test
-async def test_open_hold_at_480(dut):
-    """The hold rises when the 480th open request enters the crossing queue and falls when the
+async def test_open_hold_level(dut):
+    """The hold rises when the NP_OPEN_HOLD-th open request enters the crossing queue and falls when the
     first of them ends. Every read holds a tag, so the build needs 512."""
     assert N_TAG >= NP_OPEN_HOLD, f"{N_TAG} tags cannot hold {NP_OPEN_HOLD} reads"
     bench = Bench(dut, seed=151, n_tag=N_TAG)
