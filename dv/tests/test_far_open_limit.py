@@ -1,0 +1,295 @@
+"""Requests open toward the far side: the non-posted credit hold and a far drop at the most it allows."""
+
+import functools
+
+from model import Kind, mem_read
+from model.tlp import CPL_CA, CPL_SC
+from bench import FAR, HOST_ID, case, random_bytes
+from test_atomics import FABRIC, LINE, REGION_LOG2, AtomicBase
+from test_far_drop_tables import FMT_TYPE_CPLD, SIDE_QUEUE, SYNC_BYTES, DropTablesBase, completion_tag
+from test_linkdown import CONTAINMENT, DropClock, amount
+
+OPEN_HOLD = 480
+OPEN_MOST = 560
+CREDIT_QUIET = 300
+# Cycles that the bridge's count of open requests may trail the ports. The specification says
+# only "a few cycles", so this is our reading of it and each test logs the longest lag it saw.
+COUNT_LAG = 16
+LINES = (1 << REGION_LOG2) // LINE
+
+
+class OpenCount:
+    """The requests of one host through the windows that are open at the ports, from the last
+    beat of the request on RX to the last beat of its final completion on TX, and the non-posted
+    header credits that come back meanwhile."""
+
+    def __init__(self, test, side):
+        self.engine = test.env.engine
+        self.ctl = test.env.ctl[side]
+        self.catcher = test.catchers[side]
+        self.open = set()
+        self.peak = 0
+        self.returned = self.ctl.credits.returned["nph"]
+        self.last_return = self.engine.cycle
+        self.high_since = None
+        self.held_returns = []
+        self.longest_lag = 0
+        self.engine.add(self.step)
+
+    def watch(self, tag):
+        """Count the request just queued on RX under `tag` once its last beat has gone."""
+        item = self.ctl.rx_queue[-1]
+
+        def sent(item):
+            if not item.dropped and not item.truncated:
+                self.open.add(tag)
+
+        item.on_sent = sent
+
+    @property
+    def count(self):
+        return len(self.open)
+
+    def step(self, cycle):
+        self.open = {tag for tag in self.open if not self.catcher.done(tag)}
+        self.peak = max(self.peak, self.count)
+        if self.count >= OPEN_HOLD:
+            if self.high_since is None:
+                self.high_since = cycle
+        else:
+            self.high_since = None
+        returned = self.ctl.credits.returned["nph"]
+        if returned != self.returned:
+            self.returned, self.last_return = returned, cycle
+            if self.high_since is not None:
+                lag = cycle - self.high_since
+                self.longest_lag = max(self.longest_lag, lag)
+                if lag > COUNT_LAG:
+                    self.held_returns.append((cycle, self.count, lag))
+
+    def stop(self):
+        self.engine.hooks.remove(self.step)
+
+
+async def send_on_credits(test, side, requests, counter, keep=0):
+    """Send the requests of `requests` (calls that queue one request and return its tag) one at a
+    time whenever host `side` has a non-posted header credit beyond `keep`, until no credit has
+    come back for 300 cycles. Returns the tags sent."""
+    ctl = test.env.ctl[side]
+    credits = ctl.credits
+    tags = []
+    counter.last_return = test.cycle
+
+    def free():
+        queued = list(ctl.rx_queue)
+        headers = credits.adv["nph"] - credits.used["nph"] + credits.returned["nph"] - len(queued)
+        data = credits.adv["npd"] - credits.used["npd"] + credits.returned["npd"] - \
+            sum(item.data_credits for item in queued)
+        return headers > keep and data >= 1
+
+    while free() or test.cycle - counter.last_return < CREDIT_QUIET:
+        while free():
+            tag = next(requests)()
+            counter.watch(tag)
+            tags.append(tag)
+        await test.cycles(1)
+    ok = await test.env.engine.wait_until(ctl.rx_idle_now, 200)
+    assert ok, f"RX {side} still holds {len(ctl.rx_queue)} requests after the credits stopped"
+    return tags
+
+
+def one_line(test, index, side="a", spans=None):
+    """A read of 1 to 16 dwords inside line `index` of the far region."""
+    assert index < LINES, f"line {index} is past the {LINES} lines of the window"
+    dwords = test.rng.randint(1, 16)
+    offset = LINE * index + 4 * test.rng.randint(0, 16 - dwords)
+    tag = test.read(FABRIC, offset, 4 * dwords, side=side)
+    if spans is not None:
+        spans[tag] = (offset, 4 * dwords)
+    return tag
+
+
+@case("test_far_drop_open_limit", timeout_us=60000)
+class FarDropOpenLimit(DropTablesBase):
+    """Host A sends, each only when it has a non-posted header credit and keeping one back, N_TAG
+    reads of 1 to 16 dwords to distinct lines, an emulated FetchAdd on as many further lines as
+    there are lock entries, 32 reads of two dwords and 8-byte Swaps on those lines, which park, and
+    then further reads until no credit has come back for 300 cycles. Host B answers none. Host A
+    then reads 4 KiB of BAR4 with the credit it kept, and link B drops in the cycle after the first
+    beat of that read's single completion. The completion leaves whole, and every request toward B
+    ends with one Completer Abort within 400 counted cycles of the drop."""
+
+    host_options = {"a": {"max_read_req": 5}, "b": {}}
+
+    def requests(self, groups):
+        n_tag = self.env.params.n_tag
+        for index in range(n_tag):
+            yield functools.partial(self.grouped, groups["reads"], one_line, self, index)
+        for index in range(self.entries):
+            offset = LINE * (n_tag + index)
+            yield functools.partial(self.grouped, groups["FetchAdds"], self.issue, FABRIC, offset,
+                                    Kind.FETCHADD, amount(index + 1))
+        for index in range(SIDE_QUEUE):
+            offset = LINE * (n_tag + index % self.entries)
+            if index % 2:
+                yield functools.partial(self.grouped, groups["parked"], self.issue, FABRIC,
+                                        offset + 8 * (1 + index // self.entries), Kind.SWAP, random_bytes(self.rng, 8))
+            else:
+                yield functools.partial(self.grouped, groups["parked"], self.read, FABRIC, offset + 0x30, 8)
+        index = n_tag + self.entries
+        while True:
+            yield functools.partial(self.grouped, groups["more reads"], one_line, self, index)
+            index += 1
+
+    @staticmethod
+    def grouped(group, request, *args):
+        tag = request(*args)
+        group.append(tag)
+        return tag
+
+    async def scenario(self):
+        await self.prepare()
+        ctl_a, ctl_b = self.env.ctl["a"], self.env.ctl["b"]
+        catcher = self.catchers["a"]
+        params = self.env.params
+        groups = {"reads": [], "FetchAdds": [], "parked": [], "more reads": []}
+        counter = OpenCount(self, "a")
+        tags = await send_on_credits(self, "a", self.requests(groups), counter, keep=1)
+        await self.cycles(100)
+        opened = counter.count
+        counter.stop()
+        sizes = {name: len(group) for name, group in groups.items()}
+        self.log.info("OPEN_LIMIT far drop, %d tags, %d lock entries: %d requests open toward B %s, at most %d",
+                      params.n_tag, self.entries, opened, sizes, counter.peak)
+
+        # link B low in the cycle after the first beat of the 4 KiB completion
+        local = self.tag()
+
+        def first_beat():
+            item = ctl_a.tx_open
+            return item is not None and item.start_cycle == self.cycle and item.words[0] >> 24 == FMT_TYPE_CPLD \
+                and completion_tag(item.words) == local
+
+        self.send("a", mem_read(self.bar("a", 4), SYNC_BYTES, HOST_ID, local), bar=4)
+        ok = await self.env.engine.wait_until(first_beat, 5000)
+        assert ok, "the 4 KiB completion of BAR4 never began on TX A"
+        began = self.cycle
+        ctl_b.set_link(0)
+        clock = DropClock(self, "a", catcher, tags)
+        await self.env.engine.wait_until(lambda: not clock.waiting, 20 * CONTAINMENT)
+        clock.stop()
+        dropped = ctl_b.link_down_cycle
+        assert dropped == began + 1, f"link B fell in cycle {dropped}, the completion began in cycle {began}"
+
+        last = {name: max((clock.ended[tag] for tag in group if tag in clock.ended), default=None)
+                for name, group in groups.items()}
+        final = max(clock.ended.values(), default=None)
+        self.log.info("OPEN_LIMIT far drop, %d tags, %d lock entries: %d requests, last Completer Abort %s counted "
+                      "cycles after the drop, last by group %s", params.n_tag, self.entries, len(tags), final, last)
+
+        missing = len(clock.waiting)
+        assert not missing, f"{missing} of {len(tags)} requests never ended after the link drop"
+        got = catcher.got[local]
+        assert [cpl.status for cpl, _ in got] == [CPL_SC] and got[0][0].len_dw == SYNC_BYTES // 4, \
+            f"the 4 KiB read of BAR4 ended with {[str(cpl) for cpl, _ in got]}"
+        wrong = {tag: [cpl.status for cpl, _ in catcher.got[tag]] for tag in tags
+                 if [cpl.status for cpl, _ in catcher.got[tag]] != [CPL_CA]}
+        assert not wrong, f"{len(wrong)} requests ended other than with one Completer Abort: " \
+                          f"{list(wrong.items())[:4]}"
+        assert final <= CONTAINMENT, \
+            f"last Completer Abort {final} counted cycles after the link drop with {len(tags)} requests open, " \
+            f"{sum(end <= CONTAINMENT for end in clock.ended.values())} of {len(tags)} within {CONTAINMENT}, " \
+            f"last by group {last}"
+
+        await self.recover()
+        await self.quiet(timeout=60000)
+        self.check_credits()
+        self.finish()
+
+
+class OpenLimitCredits(AtomicBase):
+    """Host X sends reads of 1 to 16 dwords to distinct lines through a window as long as non-posted
+    header credits come back, and host Y answers none. At a build that can hold 480 requests toward
+    a side, the credits stop with 480 to 560 of them open, and a build below that stops only once
+    every tag is in use. At no time are more than 560 open. Host Y then answers enough of them
+    to bring the count below 480, the credits come back, and once it has answered every read each
+    credit has come back and every read has its data."""
+
+    host_options = {"a": {}, "b": {}}
+    side = "a"
+
+    async def scenario(self):
+        side = self.side
+        params = self.env.params
+        await self.setup(side=side, hold=True, tags=list(range(32, 1024)))
+        far_host = self.far_hosts[side]
+        catcher = self.catchers[side]
+        credits = self.env.ctl[side].credits
+        counter = OpenCount(self, side)
+        holds = params.n_tag > 256
+        name = f"host {side.upper()}, {params.n_tag} tags"
+
+        spans = {}
+
+        def reads():
+            index = 0
+            while True:
+                yield functools.partial(one_line, self, index, side, spans)
+                index += 1
+
+        tags = await send_on_credits(self, side, reads(), counter)
+        await self.cycles(100)
+        stalled = counter.count
+        at_far = len(far_host.reads)
+        self.log.info("OPEN_LIMIT %s: credits stopped with %d requests open, %d at host %s, at most %d open, "
+                      "%d credits came back while 480 or more were open for over %d cycles, longest lag %d",
+                      name, stalled, at_far, FAR[side].upper(), counter.peak, len(counter.held_returns), COUNT_LAG,
+                      counter.longest_lag)
+        assert counter.peak <= OPEN_MOST, f"{name}: {counter.peak} requests open at once, at most {OPEN_MOST} allowed"
+        if holds:
+            assert OPEN_HOLD <= stalled <= OPEN_MOST, \
+                f"{name}: credits stopped with {stalled} requests open, not {OPEN_HOLD} to {OPEN_MOST}"
+        else:
+            assert at_far == params.n_tag, \
+                f"{name}: credits stopped with {at_far} reads at host {FAR[side].upper()} and {stalled} open, " \
+                f"before every one of the {params.n_tag} tags was in use"
+        assert not counter.held_returns, \
+            f"{name}: {len(counter.held_returns)} credits came back while {OPEN_HOLD} or more requests had been " \
+            f"open for over {COUNT_LAG} cycles, first (cycle, open, cycles) {counter.held_returns[0]}"
+
+        # some answered, and the credits come back
+        answer = max(stalled - OPEN_HOLD + 8, 16)
+        before = credits.returned["nph"]
+        await far_host.release(limit=answer)
+        ok = await self.env.engine.wait_until(lambda: credits.returned["nph"] > before, 2000)
+        self.log.info("OPEN_LIMIT %s: %d answered, %d open, %d credits came back", name, answer, counter.count,
+                      credits.returned["nph"] - before)
+        assert ok, f"{name}: no credit came back within 2000 cycles of host {FAR[side].upper()} answering " \
+                   f"{answer} reads, {counter.count} open"
+
+        # every read answered
+        far_host.hold = False
+        await self.wait(tags, side=side, timeout=40000)
+        await self.quiet(timeout=60000)
+        counter.stop()
+        assert not counter.held_returns, \
+            f"{name}: credits came back while {OPEN_HOLD} or more requests had been open for over {COUNT_LAG} " \
+            f"cycles, first (cycle, open, cycles) {counter.held_returns[0]}"
+        self.check_credits()
+        shadow = self.shadow_of(side, FABRIC)
+        for tag in tags:
+            data, good = catcher.data(tag)
+            offset, count = spans[tag]
+            assert good and data == bytes(shadow[offset:offset + count]), \
+                f"{name}: read tag {tag} of {count} bytes at {offset:#x} returned {data[:8].hex()}"
+        self.finish()
+
+
+@case("test_open_limit_credits", timeout_us=60000)
+class OpenLimitCreditsA(OpenLimitCredits):
+    side = "a"
+
+
+@case("test_open_limit_credits_mirror", timeout_us=60000)
+class OpenLimitCreditsB(OpenLimitCredits):
+    side = "b"
