@@ -180,6 +180,12 @@ Top-level tests
    * - Every lock entry holds an emulated FetchAdd, same-line requests park and reads wait for a tag, with the FetchAdds' reads outstanding or themselves waiting for a tag; and a full table with 95 same-line requests parked or queued behind the side queue, behind a 4 KiB local completion. Every request ends within 400 counted cycles
      - ``test_far_drop_engine_and_tag_wait``, ``test_far_drop_parked_behind_local_completion``
      - ``top.link.event``
+   * - Host A sends N_TAG reads of 1 to 16 dwords, an emulated FetchAdd per lock entry, 32 reads and Swaps of those lines, and then more reads, each only when it holds a non-posted header credit besides one kept back, until no credit has come back for 300 cycles. Host B answers none. Link B drops in the cycle after the first beat of a 4 KiB BAR4 completion. Every request ends with one Completer Abort within 400 counted cycles
+     - ``test_far_drop_open_limit``
+     - ``top.link.event``
+   * - A host sends reads through a window as long as non-posted header credits come back, and the far host answers none. With 512 tags the credits stop with 480 to 560 requests open, with 256 tags or fewer only once every tag is in use, and never more than 560 are open. The far host then answers some, the credits come back, and after it has answered all every credit has returned. Both directions
+     - ``test_open_limit_credits``, ``test_open_limit_credits_mirror``
+     -
    * - Link A drops while TX A holds a 184- or 512-byte write from host B open, 0 to 8 cycles after its first beat, for 1 to 60 cycles, with the source stalled in some rounds and TX ready low for 12 cycles after some short drops. The write ends normally within three cycles of the drop or with nullify, is still open at no point of a long drop, never lands, and a later write lands whole
      - ``test_egress_drop_open_write``
      - ``top.tx.nullified``
@@ -592,6 +598,10 @@ works the end it runs at.
      - 32 or 512 reads fill the tags behind 8 or 64 native FetchAdds, and 8 or 64 reads wait for a tag
    * - ``test_far_drop_engine_and_tag_wait``, ``test_far_drop_parked_behind_local_completion``
      - the tag table and 8 or 64 lock entries full, parked requests from ``CAPS``
+   * - ``test_far_drop_open_limit``
+     - 32 or 512 reads and 8 or 64 FetchAdds, the 32 same-line requests on 8 or 32 lines, then reads on the credits left
+   * - ``test_open_limit_credits``, ``test_open_limit_credits_mirror``
+     - the credits stop once the 32 tags are in use, or at 480 to 560 open requests with 512 tags
    * - ``test_atomic_full_table_timeouts``
      - 8 or 64 emulated atomics, one per lock entry
    * - ``test_same_tick_read_timeouts``, ``test_same_tick_mixed_timeouts``
