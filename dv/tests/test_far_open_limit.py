@@ -2,6 +2,7 @@
 
 import functools
 
+from env.controller import Policy
 from model import Kind, mem_read
 from model.tlp import CPL_CA, CPL_SC
 from bench import FAR, HOST_ID, case, random_bytes
@@ -12,16 +13,18 @@ from test_linkdown import CONTAINMENT, DropClock, amount
 OPEN_HOLD = 480
 OPEN_MOST = 560
 CREDIT_QUIET = 300
-# Cycles that the bridge's count of open requests may trail the ports. The specification says
-# only "a few cycles", so this is our reading of it and each test logs the longest lag it saw.
+# Cycles that the bridge's count of open requests may be off from the ports. The specification
+# says only "a few cycles", so this is our reading of it, and the credit test logs the most it saw.
 COUNT_LAG = 16
+HELD_ANSWERS = 100
 LINES = (1 << REGION_LOG2) // LINE
 
 
 class OpenCount:
     """The requests of one host through the windows that are open at the ports, from the last
     beat of the request on RX to the last beat of its final completion on TX, and the non-posted
-    header credits that come back meanwhile."""
+    header credits that come back while 480 or more of them are open. Each such return is
+    measured by its distance in cycles to the nearest cycle with fewer open, before or after."""
 
     def __init__(self, test, side):
         self.engine = test.env.engine
@@ -31,9 +34,10 @@ class OpenCount:
         self.peak = 0
         self.returned = self.ctl.credits.returned["nph"]
         self.last_return = self.engine.cycle
-        self.high_since = None
-        self.held_returns = []
-        self.longest_lag = 0
+        self.below = self.engine.cycle
+        self.waiting = []
+        self.early = []
+        self.farthest = 0
         self.engine.add(self.step)
 
     def watch(self, tag):
@@ -50,31 +54,36 @@ class OpenCount:
     def count(self):
         return len(self.open)
 
+    def judge(self, cycle, until):
+        for returned, count in self.waiting:
+            distance = min(returned - self.below, until - returned)
+            self.farthest = max(self.farthest, distance)
+            if distance > COUNT_LAG:
+                self.early.append((returned, count, distance))
+        self.waiting = []
+
     def step(self, cycle):
         self.open = {tag for tag in self.open if not self.catcher.done(tag)}
         self.peak = max(self.peak, self.count)
-        if self.count >= OPEN_HOLD:
-            if self.high_since is None:
-                self.high_since = cycle
-        else:
-            self.high_since = None
         returned = self.ctl.credits.returned["nph"]
         if returned != self.returned:
             self.returned, self.last_return = returned, cycle
-            if self.high_since is not None:
-                lag = cycle - self.high_since
-                self.longest_lag = max(self.longest_lag, lag)
-                if lag > COUNT_LAG:
-                    self.held_returns.append((cycle, self.count, lag))
+            if self.count >= OPEN_HOLD:
+                self.waiting.append((cycle, self.count))
+        if self.count < OPEN_HOLD:
+            self.judge(cycle, cycle)
+            self.below = cycle
 
     def stop(self):
         self.engine.hooks.remove(self.step)
+        self.judge(self.engine.cycle, float("inf"))
 
 
-async def send_on_credits(test, side, requests, counter, keep=0):
+async def send_on_credits(test, side, requests, counter, keep=0, pause_at=None):
     """Send the requests of `requests` (calls that queue one request and return its tag) one at a
     time whenever host `side` has a non-posted header credit beyond `keep`, until no credit has
-    come back for 300 cycles. Returns the tags sent."""
+    come back for 300 cycles. With `pause_at` the host stops once that many are open or queued,
+    waits until every credit has come back and then sends on. Returns the tags sent."""
     ctl = test.env.ctl[side]
     credits = ctl.credits
     tags = []
@@ -87,8 +96,18 @@ async def send_on_credits(test, side, requests, counter, keep=0):
             sum(item.data_credits for item in queued)
         return headers > keep and data >= 1
 
+    def paused():
+        return pause_at is not None and counter.count + len(ctl.rx_queue) + (ctl.rx_current is not None) >= pause_at
+
     while free() or test.cycle - counter.last_return < CREDIT_QUIET:
-        while free():
+        if paused():
+            ok = await test.env.engine.wait_until(
+                lambda: ctl.rx_idle_now() and credits.used["nph"] == credits.returned["nph"], 4000)
+            missing = credits.used["nph"] - credits.returned["nph"]
+            assert ok, f"host {side} paused with {counter.count} open, and {missing} credits never came back"
+            pause_at = None
+            counter.last_return = test.cycle
+        while free() and not paused():
             tag = next(requests)()
             counter.watch(tag)
             tags.append(tag)
@@ -117,7 +136,9 @@ class FarDropOpenLimit(DropTablesBase):
     then further reads until no credit has come back for 300 cycles. Host B answers none. Host A
     then reads 4 KiB of BAR4 with the credit it kept, and link B drops in the cycle after the first
     beat of that read's single completion. The completion leaves whole, and every request toward B
-    ends with one Completer Abort within 400 counted cycles of the drop."""
+    ends with one Completer Abort within 400 counted cycles of the drop. With more than 256 tags a
+    second round has host A stop at 479 open requests until every credit is back and then send on,
+    so that the credit hold meets a burst of 63 requests."""
 
     host_options = {"a": {"max_read_req": 5}, "b": {}}
 
@@ -149,18 +170,35 @@ class FarDropOpenLimit(DropTablesBase):
 
     async def scenario(self):
         await self.prepare()
+        rounds = [("on credits", None)]
+        if self.env.params.n_tag > 256:
+            rounds.append(("credits kept from 479 open", OPEN_HOLD - 1))
+        problems = []
+        for name, pause_at in rounds:
+            found = await self.drop_round(name, pause_at)
+            for problem in found:
+                self.log.error(problem)
+            problems += found
+            await self.recover()
+        await self.quiet(timeout=60000)
+        self.check_credits()
+        self.finish()
+        assert not problems, f"{len(problems)} findings, first: {problems[0]}"
+
+    async def drop_round(self, name, pause_at):
         ctl_a, ctl_b = self.env.ctl["a"], self.env.ctl["b"]
         catcher = self.catchers["a"]
         params = self.env.params
+        name = f"{params.n_tag} tags, {self.entries} lock entries, {name}"
         groups = {"reads": [], "FetchAdds": [], "parked": [], "more reads": []}
         counter = OpenCount(self, "a")
-        tags = await send_on_credits(self, "a", self.requests(groups), counter, keep=1)
+        tags = await send_on_credits(self, "a", self.requests(groups), counter, keep=1, pause_at=pause_at)
         await self.cycles(100)
         opened = counter.count
         counter.stop()
-        sizes = {name: len(group) for name, group in groups.items()}
-        self.log.info("OPEN_LIMIT far drop, %d tags, %d lock entries: %d requests open toward B %s, at most %d",
-                      params.n_tag, self.entries, opened, sizes, counter.peak)
+        sizes = {group: len(members) for group, members in groups.items()}
+        self.log.info("OPEN_LIMIT far drop, %s: %d requests open toward B %s, at most %d", name, opened, sizes,
+                      counter.peak)
 
         # link B low in the cycle after the first beat of the 4 KiB completion
         local = self.tag()
@@ -172,39 +210,37 @@ class FarDropOpenLimit(DropTablesBase):
 
         self.send("a", mem_read(self.bar("a", 4), SYNC_BYTES, HOST_ID, local), bar=4)
         ok = await self.env.engine.wait_until(first_beat, 5000)
-        assert ok, "the 4 KiB completion of BAR4 never began on TX A"
+        assert ok, f"{name}: the 4 KiB completion of BAR4 never began on TX A"
         began = self.cycle
         ctl_b.set_link(0)
         clock = DropClock(self, "a", catcher, tags)
         await self.env.engine.wait_until(lambda: not clock.waiting, 20 * CONTAINMENT)
         clock.stop()
         dropped = ctl_b.link_down_cycle
-        assert dropped == began + 1, f"link B fell in cycle {dropped}, the completion began in cycle {began}"
+        assert dropped == began + 1, f"{name}: link B fell in cycle {dropped}, the completion began in cycle {began}"
 
-        last = {name: max((clock.ended[tag] for tag in group if tag in clock.ended), default=None)
-                for name, group in groups.items()}
+        last = {group: max((clock.ended[tag] for tag in members if tag in clock.ended), default=None)
+                for group, members in groups.items()}
         final = max(clock.ended.values(), default=None)
-        self.log.info("OPEN_LIMIT far drop, %d tags, %d lock entries: %d requests, last Completer Abort %s counted "
-                      "cycles after the drop, last by group %s", params.n_tag, self.entries, len(tags), final, last)
+        self.log.info("OPEN_LIMIT far drop, %s: %d requests, last Completer Abort %s counted cycles after the drop, "
+                      "last by group %s", name, len(tags), final, last)
 
-        missing = len(clock.waiting)
-        assert not missing, f"{missing} of {len(tags)} requests never ended after the link drop"
+        problems = []
+        if clock.waiting:
+            problems.append(f"{name}: {len(clock.waiting)} of {len(tags)} requests never ended after the link drop")
         got = catcher.got[local]
-        assert [cpl.status for cpl, _ in got] == [CPL_SC] and got[0][0].len_dw == SYNC_BYTES // 4, \
-            f"the 4 KiB read of BAR4 ended with {[str(cpl) for cpl, _ in got]}"
+        if [cpl.status for cpl, _ in got] != [CPL_SC] or got[0][0].len_dw != SYNC_BYTES // 4:
+            problems.append(f"{name}: the 4 KiB read of BAR4 ended with {[str(cpl) for cpl, _ in got]}")
         wrong = {tag: [cpl.status for cpl, _ in catcher.got[tag]] for tag in tags
                  if [cpl.status for cpl, _ in catcher.got[tag]] != [CPL_CA]}
-        assert not wrong, f"{len(wrong)} requests ended other than with one Completer Abort: " \
-                          f"{list(wrong.items())[:4]}"
-        assert final <= CONTAINMENT, \
-            f"last Completer Abort {final} counted cycles after the link drop with {len(tags)} requests open, " \
-            f"{sum(end <= CONTAINMENT for end in clock.ended.values())} of {len(tags)} within {CONTAINMENT}, " \
-            f"last by group {last}"
-
-        await self.recover()
-        await self.quiet(timeout=60000)
-        self.check_credits()
-        self.finish()
+        if wrong:
+            problems.append(f"{name}: {len(wrong)} requests ended other than with one Completer Abort, "
+                            f"{list(wrong.items())[:4]}")
+        if final is not None and final > CONTAINMENT:
+            problems.append(f"{name}: last Completer Abort {final} counted cycles after the link drop with "
+                            f"{len(tags)} requests open, {sum(end <= CONTAINMENT for end in clock.ended.values())} "
+                            f"of {len(tags)} within {CONTAINMENT}, last by group {last}")
+        return problems
 
 
 class OpenLimitCredits(AtomicBase):
@@ -212,8 +248,10 @@ class OpenLimitCredits(AtomicBase):
     header credits come back, and host Y answers none. At a build that can hold 480 requests toward
     a side, the credits stop with 480 to 560 of them open, and a build below that stops only once
     every tag is in use. At no time are more than 560 open. Host Y then answers enough of them
-    to bring the count below 480, the credits come back, and once it has answered every read each
-    credit has come back and every read has its data."""
+    to bring the count below 480 and the credits come back. From the first credit back TX X is
+    held not ready while host Y answers 100 more, whose requests stay open, and host X sends on its
+    credits again. Once host Y has answered every read each credit has come back and every read
+    has its data."""
 
     host_options = {"a": {}, "b": {}}
     side = "a"
@@ -224,10 +262,11 @@ class OpenLimitCredits(AtomicBase):
         await self.setup(side=side, hold=True, tags=list(range(32, 1024)))
         far_host = self.far_hosts[side]
         catcher = self.catchers[side]
-        credits = self.env.ctl[side].credits
+        ctl = self.env.ctl[side]
+        credits = ctl.credits
         counter = OpenCount(self, side)
         holds = params.n_tag > 256
-        name = f"host {side.upper()}, {params.n_tag} tags"
+        name = self.name = f"host {side.upper()}, {params.n_tag} tags"
 
         spans = {}
 
@@ -237,44 +276,44 @@ class OpenLimitCredits(AtomicBase):
                 yield functools.partial(one_line, self, index, side, spans)
                 index += 1
 
-        tags = await send_on_credits(self, side, reads(), counter)
+        requests = reads()
+        tags = await send_on_credits(self, side, requests, counter)
         await self.cycles(100)
-        stalled = counter.count
-        at_far = len(far_host.reads)
-        self.log.info("OPEN_LIMIT %s: credits stopped with %d requests open, %d at host %s, at most %d open, "
-                      "%d credits came back while 480 or more were open for over %d cycles, longest lag %d",
-                      name, stalled, at_far, FAR[side].upper(), counter.peak, len(counter.held_returns), COUNT_LAG,
-                      counter.longest_lag)
-        assert counter.peak <= OPEN_MOST, f"{name}: {counter.peak} requests open at once, at most {OPEN_MOST} allowed"
-        if holds:
-            assert OPEN_HOLD <= stalled <= OPEN_MOST, \
-                f"{name}: credits stopped with {stalled} requests open, not {OPEN_HOLD} to {OPEN_MOST}"
-        else:
-            assert at_far == params.n_tag, \
-                f"{name}: credits stopped with {at_far} reads at host {FAR[side].upper()} and {stalled} open, " \
-                f"before every one of the {params.n_tag} tags was in use"
-        assert not counter.held_returns, \
-            f"{name}: {len(counter.held_returns)} credits came back while {OPEN_HOLD} or more requests had been " \
-            f"open for over {COUNT_LAG} cycles, first (cycle, open, cycles) {counter.held_returns[0]}"
+        self.check_stop(counter, "far host silent", holds)
+        assert len(far_host.reads) == params.n_tag or holds, \
+            f"{name}: credits stopped with {len(far_host.reads)} reads at host {FAR[side].upper()} and " \
+            f"{counter.count} open, before every one of the {params.n_tag} tags was in use"
 
-        # some answered, and the credits come back
-        answer = max(stalled - OPEN_HOLD + 8, 16)
+        # some answered, with TX held from the first credit that comes back
+        answer = max(counter.count - OPEN_HOLD + 8, 16)
         before = credits.returned["nph"]
         await far_host.release(limit=answer)
         ok = await self.env.engine.wait_until(lambda: credits.returned["nph"] > before, 2000)
+        ctl.tx_backpressure = Policy(self.rng, 1.0, 1)
         self.log.info("OPEN_LIMIT %s: %d answered, %d open, %d credits came back", name, answer, counter.count,
                       credits.returned["nph"] - before)
         assert ok, f"{name}: no credit came back within 2000 cycles of host {FAR[side].upper()} answering " \
                    f"{answer} reads, {counter.count} open"
+
+        # more answers held at the requester's TX are still open
+        await self.cycles(100)
+        await far_host.release(limit=HELD_ANSWERS)
+        tags += await send_on_credits(self, side, requests, counter)
+        self.check_stop(counter, f"{HELD_ANSWERS} answers held at TX {side.upper()}", holds)
+        ctl.tx_backpressure = Policy(self.rng, 0.0, 1)
 
         # every read answered
         far_host.hold = False
         await self.wait(tags, side=side, timeout=40000)
         await self.quiet(timeout=60000)
         counter.stop()
-        assert not counter.held_returns, \
-            f"{name}: credits came back while {OPEN_HOLD} or more requests had been open for over {COUNT_LAG} " \
-            f"cycles, first (cycle, open, cycles) {counter.held_returns[0]}"
+        self.log.info("OPEN_LIMIT %s: at most %d open, %d credits came back while 480 or more were open, the "
+                      "farthest %d cycles from a count below 480", name, counter.peak, len(counter.early),
+                      counter.farthest)
+        assert counter.peak <= OPEN_MOST, f"{name}: {counter.peak} requests open at once, at most {OPEN_MOST} allowed"
+        assert not counter.early, \
+            f"{name}: {len(counter.early)} credits came back while {OPEN_HOLD} or more requests were open, more " \
+            f"than {COUNT_LAG} cycles from a count below, first (cycle, open, cycles) {counter.early[0]}"
         self.check_credits()
         shadow = self.shadow_of(side, FABRIC)
         for tag in tags:
@@ -283,6 +322,16 @@ class OpenLimitCredits(AtomicBase):
             assert good and data == bytes(shadow[offset:offset + count]), \
                 f"{name}: read tag {tag} of {count} bytes at {offset:#x} returned {data[:8].hex()}"
         self.finish()
+
+    def check_stop(self, counter, when, holds):
+        """The credits have stopped: with the hold at most 560 and at least 480 open."""
+        count = counter.count
+        self.log.info("OPEN_LIMIT %s, %s: credits stopped with %d requests open, at most %d so far", self.name, when,
+                      count, counter.peak)
+        assert counter.peak <= OPEN_MOST, \
+            f"{self.name}, {when}: {counter.peak} requests open at once, at most {OPEN_MOST} allowed"
+        if holds:
+            assert OPEN_HOLD <= count, f"{self.name}, {when}: credits stopped with only {count} requests open"
 
 
 @case("test_open_limit_credits", timeout_us=60000)
