@@ -180,10 +180,10 @@ Top-level tests
    * - Every lock entry holds an emulated FetchAdd, same-line requests park and reads wait for a tag, with the FetchAdds' reads outstanding or themselves waiting for a tag; and a full table with 95 same-line requests parked or queued behind the side queue, behind a 4 KiB local completion. Every request ends within 400 counted cycles
      - ``test_far_drop_engine_and_tag_wait``, ``test_far_drop_parked_behind_local_completion``
      - ``top.link.event``
-   * - Host A sends N_TAG reads of 1 to 16 dwords, an emulated FetchAdd per lock entry, 32 reads and Swaps of those lines, and then more reads, each only when it holds a non-posted header credit besides one kept back, until no credit has come back for 300 cycles. Host B answers none. Link B drops in the cycle after the first beat of a 4 KiB BAR4 completion. Every request ends with one Completer Abort within 400 counted cycles
+   * - Host A sends N_TAG reads of 1 to 16 dwords, an emulated FetchAdd per lock entry, 32 reads and Swaps of those lines, and then more reads, each only when it holds a non-posted header credit besides one kept back, until no credit has come back for 300 cycles. Host B answers none. Link B drops in the cycle after the first beat of a 4 KiB BAR4 completion. Every request ends with one Completer Abort within 400 counted cycles. Above 256 tags a second round holds back the requests from 479 open until every credit is back, and then sends them on its credits
      - ``test_far_drop_open_limit``
      - ``top.link.event``
-   * - A host sends reads through a window as long as non-posted header credits come back, and the far host answers none. With 512 tags the credits stop with 480 to 560 requests open, with 256 tags or fewer only once every tag is in use, and never more than 560 are open. The far host then answers some, the credits come back, and after it has answered all every credit has returned. Both directions
+   * - A host sends reads through a window as long as non-posted header credits come back, and the far host answers none. With 512 tags the credits stop with 480 to 560 requests open, with 256 tags or fewer only once every tag is in use, and never more than 560 are open. The far host then answers some and the credits come back, then it answers 100 more while the requester's TX is held not ready from the first credit back, which keeps them open. Once every read is answered every credit has returned. Both directions
      - ``test_open_limit_credits``, ``test_open_limit_credits_mirror``
      -
    * - Link A drops while TX A holds a 184- or 512-byte write from host B open, 0 to 8 cycles after its first beat, for 1 to 60 cycles, with the source stalled in some rounds and TX ready low for 12 cycles after some short drops. The write ends normally within three cycles of the drop or with nullify, is still open at no point of a long drop, never lands, and a later write lands whole
