@@ -54,7 +54,7 @@ class OpenCount:
     def count(self):
         return len(self.open)
 
-    def judge(self, cycle, until):
+    def judge(self, until):
         for returned, count in self.waiting:
             distance = min(returned - self.below, until - returned)
             self.farthest = max(self.farthest, distance)
@@ -71,17 +71,17 @@ class OpenCount:
             if self.count >= OPEN_HOLD:
                 self.waiting.append((cycle, self.count))
         if self.count < OPEN_HOLD:
-            self.judge(cycle, cycle)
+            self.judge(cycle)
             self.below = cycle
 
     def stop(self):
         self.engine.hooks.remove(self.step)
-        self.judge(self.engine.cycle, float("inf"))
+        self.judge(float("inf"))
 
 
 async def send_on_credits(test, side, requests, counter, keep=0, pause_at=None):
-    """Send the requests of `requests` (calls that queue one request and return its tag) one at a
-    time whenever host `side` has a non-posted header credit beyond `keep`, until no credit has
+    """Send the requests of `requests` (calls that queue one request and return its tag), each as
+    soon as host `side` has a non-posted header credit beyond `keep`, until no credit has
     come back for 300 cycles. With `pause_at` the host stops once that many are open or queued,
     waits until every credit has come back and then sends on. Returns the tags sent."""
     ctl = test.env.ctl[side]
