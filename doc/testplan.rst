@@ -180,6 +180,9 @@ Top-level tests
    * - Every lock entry holds an emulated FetchAdd, same-line requests park and reads wait for a tag, with the FetchAdds' reads outstanding or themselves waiting for a tag; and a full table with 95 same-line requests parked or queued behind the side queue, behind a 4 KiB local completion. Every request ends within 400 counted cycles
      - ``test_far_drop_engine_and_tag_wait``, ``test_far_drop_parked_behind_local_completion``
      - ``top.link.event``
+   * - A host sends requests toward the far side only while it holds a spare non-posted credit, keeping one back: reads, an emulated FetchAdd on every lock entry, same-line requests parked behind them and more reads, until no credit has come back for 300 cycles. With its TX held, it reads 4 KiB of BAR4 on the last credit and the far host answers five 512-byte reads, then the far link drops in the cycle after the local completion's first beat, in both directions. The local completion leaves whole, and every request that was not answered in full ends with Completer Abort within 400 counted cycles
+     - ``test_far_open_worst_link_b``, ``test_far_open_worst_link_a``
+     - ``top.link.event``
    * - Link A drops while TX A holds a 184- or 512-byte write from host B open, 0 to 8 cycles after its first beat, for 1 to 60 cycles, with the source stalled in some rounds and TX ready low for 12 cycles after some short drops. The write ends normally within three cycles of the drop or with nullify, is still open at no point of a long drop, never lands, and a later write lands whole
      - ``test_egress_drop_open_write``
      - ``top.tx.nullified``
@@ -594,6 +597,8 @@ works the end it runs at.
      - the tag table and 8 or 64 lock entries full, parked requests from ``CAPS``
    * - ``test_atomic_full_table_timeouts``
      - 8 or 64 emulated atomics, one per lock entry
+   * - ``test_far_open_worst_link_b``, ``test_far_open_worst_link_a``
+     - as many requests as the credits let through at 32 or 512 tags and 8 or 64 lock entries
    * - ``test_same_tick_read_timeouts``, ``test_same_tick_mixed_timeouts``
      - 32 or 512 reads, and 8 or 64 atomics
 
