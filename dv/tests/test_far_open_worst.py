@@ -19,6 +19,7 @@ BIG_BASE = 0x1000
 SMALL_BASE = 0x4000
 REGION_END = 0x1_0000
 QUIET = 300
+HOLD = 480
 # the rewriter's piece in progress and its four queued completion headers
 LEAVE_FIRST = 5
 
@@ -223,6 +224,10 @@ class FarOpenWorstBase(AtomicBase):
 
         taken = []
         for request in requests:
+            # One short of the hold, every credit is let come back, so that the host has all of
+            # them in hand when the bridge starts to hold them.
+            if len(taken) == HOLD - 1:
+                await self.env.engine.wait_until(lambda: spare("nph") == credits.adv["nph"], QUIET)
             returned, since = credits.returned["nph"], self.cycle
             while spare("nph") < 2 or spare("npd") < request.item.data_credits:
                 if credits.returned["nph"] != returned:
