@@ -183,6 +183,9 @@ Top-level tests
    * - A host sends requests toward the far side only while it holds a spare non-posted credit, keeping one back: reads, an emulated FetchAdd on every lock entry, same-line requests parked behind them and more reads, until no credit has come back for 300 cycles. With its TX held, it reads 4 KiB of BAR4 on the last credit and the far host answers five 512-byte reads, then the far link drops in the cycle after the local completion's first beat, in both directions. The local completion leaves whole, and every request that was not answered in full ends with Completer Abort within 400 counted cycles
      - ``test_far_open_worst_link_b``, ``test_far_open_worst_link_a``
      - ``top.link.event``
+   * - The same with all 16 of the 512-byte reads answered before the drop and the requester's TX ready low three tenths of the time after it, in bursts of up to three cycles. The answers that cannot leave first must not push the last abort past 400 counted cycles
+     - ``test_far_open_worst_stalled_link_b``, ``test_far_open_worst_stalled_link_a``
+     - ``top.link.event``
    * - Link A drops while TX A holds a 184- or 512-byte write from host B open, 0 to 8 cycles after its first beat, for 1 to 60 cycles, with the source stalled in some rounds and TX ready low for 12 cycles after some short drops. The write ends normally within three cycles of the drop or with nullify, is still open at no point of a long drop, never lands, and a later write lands whole
      - ``test_egress_drop_open_write``
      - ``top.tx.nullified``
@@ -597,7 +600,7 @@ works the end it runs at.
      - the tag table and 8 or 64 lock entries full, parked requests from ``CAPS``
    * - ``test_atomic_full_table_timeouts``
      - 8 or 64 emulated atomics, one per lock entry
-   * - ``test_far_open_worst_link_b``, ``test_far_open_worst_link_a``
+   * - ``test_far_open_worst_link_b``, ``test_far_open_worst_link_a``, ``test_far_open_worst_stalled_link_b``, ``test_far_open_worst_stalled_link_a``
      - as many requests as the credits let through at 32 or 512 tags and 8 or 64 lock entries
    * - ``test_same_tick_read_timeouts``, ``test_same_tick_mixed_timeouts``
      - 32 or 512 reads, and 8 or 64 atomics

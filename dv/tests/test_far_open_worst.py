@@ -34,6 +34,9 @@ class Request:
 
 class FarOpenWorstBase(AtomicBase):
     requester = "a"
+    answers = LEAVE_FIRST
+    # probability and burst of TX ready low after the drop
+    stall = None
 
     @property
     def host_options(self):
@@ -55,11 +58,15 @@ class FarOpenWorstBase(AtomicBase):
                       bar=4)
         await self.quiet()
 
-        # reads ahead of the FetchAdds fill the tag table, or leave room for the FetchAdds' reads
-        ahead = n_tag - self.entries - self.entries // 2
-        await self.round("FetchAdds' reads at the far host", ahead)
-        await self.round("FetchAdds waiting for a tag", n_tag)
+        for name, ahead in self.rounds(n_tag):
+            await self.round(name, ahead)
         self.finish()
+
+    def rounds(self, n_tag):
+        """Name of each round and the reads ahead of the FetchAdds, which leave room for the
+        FetchAdds' reads or fill the tag table."""
+        return [("FetchAdds' reads at the far host", n_tag - self.entries - self.entries // 2),
+                ("FetchAdds waiting for a tag", n_tag)]
 
     async def round(self, name, ahead):
         side, far = self.requester, FAR[self.requester]
@@ -94,8 +101,8 @@ class FarOpenWorstBase(AtomicBase):
         assert not early, f"{name}: {len(early)} requests ended before the drop, first tag {early[0]}"
         big = [request for request in taken if request.what == "512-byte read"]
         ok = await self.env.engine.wait_until(
-            lambda: sum(pending.tlp.len_dw == BIG_READ // 4 for pending in far_host.reads) >= LEAVE_FIRST, 2000)
-        assert ok, f"{name}: fewer than {LEAVE_FIRST} of the 512-byte reads reached host {far.upper()}"
+            lambda: sum(pending.tlp.len_dw == BIG_READ // 4 for pending in far_host.reads) >= self.answers, 2000)
+        assert ok, f"{name}: fewer than {self.answers} of the 512-byte reads reached host {far.upper()}"
 
         # TX held while the local completion gathers and the far host's answers arrive
         ctl.tx_backpressure = Policy(self.rng, 1.0, 1)
@@ -105,7 +112,7 @@ class FarOpenWorstBase(AtomicBase):
         assert bar4.end_cycle is not None, f"{name}: the BAR4 read found no credit"
         await self.cycles(100)
         seen = len(self.scoreboard.rx_items[far])
-        await far_host.release(predicate=lambda pending: pending.tlp.len_dw == BIG_READ // 4, limit=LEAVE_FIRST)
+        await far_host.release(predicate=lambda pending: pending.tlp.len_dw == BIG_READ // 4, limit=self.answers)
         await self.env.engine.wait_until(ctl_far.rx_idle_now, 1000)
 
         # far link low in the cycle after the local completion's first beat
@@ -121,8 +128,16 @@ class FarOpenWorstBase(AtomicBase):
         assert ok, f"{name}: the 4 KiB completion of BAR4 never started on TX {side.upper()}"
         began = self.cycle
         ctl_far.set_link(0)
+        if self.stall:
+            ctl.tx_backpressure = Policy(self.rng, *self.stall)
         tags = [request.tag for request in taken]
         clock = DropClock(self, side, catcher, tags + [local])
+        counted = {}
+
+        def mark(cycle):
+            counted[cycle] = (clock.count, bool(ctl.tx_ready.last))
+
+        self.env.engine.add(mark)
 
         # answers received whole before the drop and not yet sent on
         by_address = {self.far_address(side, DIRECT, request.offset): request.tag for request in big}
@@ -140,6 +155,8 @@ class FarOpenWorstBase(AtomicBase):
                                              f"waiting at the drop, {LEAVE_FIRST} needed")
         await self.env.engine.wait_until(lambda: not clock.waiting, 20 * CONTAINMENT)
         clock.stop()
+        self.env.engine.hooks.remove(mark)
+        ctl.tx_backpressure = Policy(self.rng, 0.0, 1)
         dropped = ctl_far.link_down_cycle
         assert dropped == began + 1, f"{name}: link {far.upper()} fell in cycle {dropped}, the completion began " \
                                      f"in {began}"
@@ -149,15 +166,18 @@ class FarOpenWorstBase(AtomicBase):
         last = max((clock.ended.get(tag, 0) for tag in outstanding), default=None)
         aborts = [catcher.got[tag][0][1] for tag in tags
                   if catcher.got[tag] and catcher.got[tag][0][0].status == CPL_CA]
-        first_abort = min(aborts) - dropped + 1 if aborts else None
+        first_abort = counted[min(aborts)][0] if aborts else None
         ahead, beats = [], set()
         for item in self.scoreboard.tx_items[side]:
-            begin, end = item.start_cycle - dropped + 1, item.end_cycle - dropped + 1
             header = Tlp.from_words(item.words[:3])
-            if end < 1 or last is None or begin > last or not header.is_cpl or header.status != CPL_SC:
+            if item.end_cycle < dropped or not header.is_cpl or header.status != CPL_SC:
                 continue
-            ahead.append(f"{'local' if header.tag == local else 'answer'} {header.len_dw * 4} bytes {begin}..{end}")
-            beats.update(range(max(begin, 1), end + 1))
+            span = [counted[cycle] for cycle in range(max(item.start_cycle, dropped), item.end_cycle + 1)]
+            if last is None or span[0][0] > last:
+                continue
+            ahead.append(f"{'local' if header.tag == local else 'answer'} {header.len_dw * 4} bytes "
+                         f"{span[0][0]}..{span[-1][0]}")
+            beats.update(count for count, ready in span if ready)
         ends = sorted((clock.ended.get(tag, 0), "data" if catcher.status(tag) == CPL_SC else "abort")
                       for tag in replied)
         self.log.info("%s: LEAVE-FIRST %d beats of data completions ahead of the last abort: %s; the answers of "
@@ -257,6 +277,25 @@ class FarOpenWorstLinkB(FarOpenWorstBase):
 
 @case("test_far_open_worst_link_a", timeout_us=100000)
 class FarOpenWorstLinkA(FarOpenWorstBase):
+    """The same from host B toward host A, with link A dropping."""
+
+    requester = "b"
+
+
+@case("test_far_open_worst_stalled_link_b", timeout_us=100000)
+class FarOpenWorstStalledLinkB(FarOpenWorstBase):
+    """The same as test_far_open_worst_link_b with all 16 of the 512-byte reads answered before the
+    drop, and TX A not ready three tenths of the time after it, in bursts of up to three cycles.
+    The answers beyond those that may leave first wait behind the aborts where need be, so the
+    last abort still starts within 400 counted cycles."""
+
+    requester = "a"
+    answers = BIG_READS
+    stall = (0.3, 3)
+
+
+@case("test_far_open_worst_stalled_link_a", timeout_us=100000)
+class FarOpenWorstStalledLinkA(FarOpenWorstStalledLinkB):
     """The same from host B toward host A, with link A dropping."""
 
     requester = "b"
