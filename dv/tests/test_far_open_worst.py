@@ -19,7 +19,7 @@ BIG_BASE = 0x1000
 SMALL_BASE = 0x4000
 REGION_END = 0x1_0000
 QUIET = 300
-HOLD = 480
+HOLD = 448
 # the rewriter's piece in progress and its four queued completion headers
 LEAVE_FIRST = 5
 
