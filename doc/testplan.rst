@@ -180,7 +180,7 @@ Top-level tests
    * - Every lock entry holds an emulated FetchAdd, same-line requests park and reads wait for a tag, with the FetchAdds' reads outstanding or themselves waiting for a tag; and a full table with 95 same-line requests parked or queued behind the side queue, behind a 4 KiB local completion. Every request ends within 400 counted cycles
      - ``test_far_drop_engine_and_tag_wait``, ``test_far_drop_parked_behind_local_completion``
      - ``top.link.event``
-   * - A host sends requests toward the far side only while it holds a spare non-posted credit, keeping one back: reads, an emulated FetchAdd on every lock entry, same-line requests parked behind them and more reads, until no credit has come back for 300 cycles. With its TX held, it reads 4 KiB of BAR4 on the last credit and the far host answers five 512-byte reads, then the far link drops in the cycle after the local completion's first beat, in both directions. The local completion leaves whole, and every request that was not answered in full ends with Completer Abort within 400 counted cycles
+   * - A host sends requests toward the far side only while it holds a spare non-posted credit, keeping one back: reads, an emulated FetchAdd on every lock entry, same-line requests parked behind them and more reads, until no credit has come back for 300 cycles. One request short of the credit hold it waits until every credit is back. With its TX held, it reads 4 KiB of BAR4 on the last credit and the far host answers five 512-byte reads, then the far link drops in the cycle after the local completion's first beat, in both directions. The local completion leaves whole, and every request that was not answered in full ends with Completer Abort within 400 counted cycles
      - ``test_far_open_worst_link_b``, ``test_far_open_worst_link_a``
      - ``top.link.event``
    * - The same with all 16 of the 512-byte reads answered before the drop and the requester's TX ready low three tenths of the time after it, in bursts of up to three cycles. The answers that cannot leave first must not push the last abort past 400 counted cycles
