@@ -95,12 +95,16 @@ endef
 # Router
 # The stock OpenROAD flow runs with the router in OpenROAD's place. The
 # recipe sets unit_dir and macros in its shell. The hook writes the router's
-# count of open nets to opens.txt among the reports.
+# count of open nets to opens.txt among the reports. The units of
+# PNR_ROUTED_REPAIR get a second hook, which repairs timing on the extracted
+# route.
 LAYOUT_EXE ?= $(shell command -v $(LAYPNR))
 PNR_HOOK := $(CURDIR)/tools/pnr_final.tcl
+PNR_ROUTE_HOOK := $(CURDIR)/tools/pnr_route.tcl
 
 define pnr_run
 	OPENROAD_EXE=$(LAYOUT_EXE) POST_FINAL_REPORT_TCL=$(PNR_HOOK) \
+	  $(if $(filter $(PNR_TOP),$(PNR_ROUTED_REPAIR)),POST_DETAIL_ROUTE_TCL=$(PNR_ROUTE_HOOK)) \
 	  $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/$$unit_dir/flow \
 	  FLOW_VARIANT=base NUM_CORES=$(PNR_CORES) PNR_TOP=$(PNR_TOP) \
