@@ -248,6 +248,13 @@ PNR_UTILIZATION_edy_atomic := 50
 PNR_UTILIZATION_edy_cpl_rewrite := 30
 PNR_UTILIZATION_edy_np_track := 40
 
+# Units whose timing is repaired once more on the extracted route. The
+# ordering queue's port registers sit up to 40 ps later in its clock tree than
+# the register that the port delays count from, and the estimates before the
+# route saw about 30 ps less of that, so its port paths missed by about 10 ps
+# once routed.
+PNR_ROUTED_REPAIR ?= edy_ord_queue
+
 # Units laid out at once, each on PNR_CORES cores, in the order of PNR_UNITS
 PNR_JOBS ?= 1
 
