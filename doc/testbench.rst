@@ -129,6 +129,9 @@ Controller model
    * - ``rx_second_start``
      - True
      - allow a second TLP start in segment 1
+   * - ``rx_pass_np``
+     - True
+     - a posted TLP or a completion passes queued non-posted requests that wait for credit
    * - ``tx_backpressure``
      - off
      - ``ready`` low on TX

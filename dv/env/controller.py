@@ -213,6 +213,8 @@ class ControllerSide(uvm_component):
         self.link_target = self.cfg.link_up
 
         self.rx_queue = deque()
+        self.rx_queued_other = 0
+        self.rx_pass_np = True
         self.rx_current = None
         self.rx_position = 0
         self.rx_serial = 0
@@ -333,6 +335,8 @@ class ControllerSide(uvm_component):
         self.rx_serial += 1
         item.serial = self.rx_serial
         self.rx_queue.append(item)
+        if fc_class(item.words[0]) != FC_NP:
+            self.rx_queued_other += 1
         return item
 
     def set_link(self, up):
@@ -386,6 +390,7 @@ class ControllerSide(uvm_component):
             item = self.rx_queue.popleft()
             item.dropped = True
             self.finish_rx(item)
+        self.rx_queued_other = 0
 
     def rx_idle_now(self):
         return self.rx_current is None and not self.rx_queue
@@ -455,11 +460,27 @@ class ControllerSide(uvm_component):
             return None
         if not first_in_beat and not self.rx_second_start:
             return None
+        position = 0
         cls = fc_class(item.words[0])
         credits = data_credits(item.words[0])
         if not self.credits.fits(cls, credits):
-            return None
-        self.rx_queue.popleft()
+            # A posted TLP or a completion passes non-posted requests that wait for credit, as a
+            # PCIe transmitter does. Non-posted requests keep their order among themselves.
+            if cls != FC_NP or not self.rx_pass_np or not self.rx_queued_other:
+                return None
+            position = next(index for index, queued in enumerate(self.rx_queue)
+                            if fc_class(queued.words[0]) != FC_NP)
+            item = self.rx_queue[position]
+            if item.idle_before > 0:
+                item.idle_before -= 1
+                return None
+            cls = fc_class(item.words[0])
+            credits = data_credits(item.words[0])
+            if not self.credits.fits(cls, credits):
+                return None
+        del self.rx_queue[position]
+        if cls != FC_NP:
+            self.rx_queued_other -= 1
         self.credits.take(cls, credits)
         return item
 
