@@ -237,6 +237,10 @@ class NtbTest(EdyBaseTest):
     def bdf(self, side):
         return int(self.env.ctl[side].cfg.bdf)
 
+    def read_piece(self, side):
+        """Most bytes of a read that the bridge forwards toward `side` with one tag."""
+        return min(512, 128 << int(self.env.ctl[side].cfg.max_read_req))
+
     # Raw TLPs on a controller's RX stream
     def send(self, side, tlp, bar=None, err=False, idle_before=0, stall=None):
         """Queue one TLP on the RX stream of `side`, with the BAR index (0, 2, 4) it hits or None."""
