@@ -395,16 +395,21 @@ class R2StagingWorstOrder(ReadBase):
 @case("test_full_tags_posted_flow", timeout_us=30000)
 class FullTagsPostedFlow(ReadBase):
     """With every tag in use and the crossing queue full of reads, posted writes keep flowing both
-    ways."""
+    ways. Reads of two pieces fill the tag table, so that it fills with half as many requests open
+    as tags and the non-posted credits are never held back for open requests."""
 
     async def scenario(self):
         extra = 64
-        await self.setup_reads(tags=self.env.params.n_tag + extra, hold=True)
+        table = self.env.params.n_tag // 2
+        size = 2 * self.read_piece("b")
+        await self.setup_reads(tags=table + extra, hold=True)
         for index, tag in enumerate(self.tags):
-            self.issue(0x1000 * (index % 256) + 0x100, 64, tag)
-        await self.env.engine.wait_until(
-            lambda: len(self.completer.reads) >= self.env.params.n_tag, 50000)
+            self.issue(0x1000 * (index % 256) + 0x800 * (index // 256 % 2), size if index < table else 64, tag)
+        ok = await self.env.engine.wait_until(lambda: len(self.completer.reads) >= self.env.params.n_tag, 50000)
+        assert ok, f"{len(self.completer.reads)} pieces reached host B, {self.env.params.n_tag} expected"
         await self.cycles(200)
+        ctl_a = self.env.ctl["a"]
+        assert ctl_a.rx_idle_now(), f"RX A still holds {len(ctl_a.rx_queue)} reads with every tag in use"
         write_a, memory_b = await self.map_window_raw("a", 0, 0x40_0000)
         write_b, memory_a = await self.map_window_raw("b", 0, 0x40_0000)
         payload = {side: random_bytes(self.rng, 256) for side in SIDES}
