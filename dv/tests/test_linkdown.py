@@ -55,20 +55,25 @@ class DropClock:
 @case("test_link_down_full_tags", timeout_us=30000)
 class LinkDownFullTags(ReadBase):
     """Link B drops with every tag in use, a full crossing queue and a posted backlog at egress A:
-    every read of host A completes with Completer Abort within 400 cycles."""
+    every read of host A completes with Completer Abort within 400 cycles. Reads of two pieces
+    fill the tag table, so that every read is inside the bridge before the drop."""
 
     async def scenario(self):
         queued = 64
-        await self.setup_reads(tags=self.env.params.n_tag + queued, hold=True)
+        table = self.env.params.n_tag // 2
+        size = 2 * self.read_piece("b")
+        await self.setup_reads(tags=table + queued, hold=True)
         back_address, back_memory = self.env.hosts["a"].alloc(1 << 16)
         for tlp in self.window_regs("b", 1, 0x60_0000, back_address, 16):
             self.send("b", tlp, bar=0)
         await self.quiet()
 
         for index, tag in enumerate(self.tags):
-            self.issue(0x1000 * (index % 256) + 0x40 * (index // 256), 64, tag)
-        await self.env.engine.wait_until(lambda: len(self.completer.reads) >= self.env.params.n_tag, 60000)
+            self.issue(0x1000 * (index % 256) + 0x800 * (index // 256 % 2), size if index < table else 64, tag)
+        ok = await self.env.engine.wait_until(lambda: len(self.completer.reads) >= self.env.params.n_tag, 60000)
+        assert ok, f"{len(self.completer.reads)} pieces reached host B, {self.env.params.n_tag} expected"
         await self.cycles(100)
+        assert self.env.ctl["a"].rx_idle_now(), "RX A still holds reads of host A"
 
         # posted backlog toward A
         ctl_a = self.env.ctl["a"]
@@ -633,8 +638,8 @@ class LinkDownMidCompletion(ReadBase):
 @case("test_link_down_full_tags_behind_local_completion", timeout_us=60000)
 class LinkDownFullTagsBehindLocalCompletion(AtomicBase):
     """Host A holds a native FetchAdd on every lock entry, N_LOCK / 2 Swaps and reads parked
-    behind them and N_TAG reads of other lines, so the tag table is full and N_LOCK reads wait for
-    a tag. Host B answers none. Host A (Max_Payload_Size 4096) then reads 4 KiB of BAR4, and link
+    behind them, reads of two pieces that fill the rest of the tag table and N_LOCK reads that
+    wait for a tag. Host B answers none. Host A (Max_Payload_Size 4096) then reads 4 KiB of BAR4, and link
     B drops in the cycle after the first beat of that read's single completion has left on TX A,
     which is always ready with infinite completion credit. The completion leaves whole, and every
     request toward B ends with Completer Abort within 400 counted cycles of the drop."""
@@ -644,7 +649,8 @@ class LinkDownFullTagsBehindLocalCompletion(AtomicBase):
     async def scenario(self):
         n_tag = self.env.params.n_tag
         entries = min(await self.lock_entries(), n_tag)
-        total = entries + entries // 2 + n_tag
+        outstanding = n_tag - entries
+        total = entries + entries // 2 + outstanding // 2 + entries
         await self.setup(hold=True, hold_atomics=True, tags=list(range(32, 32 + total + 1)))
         far_host = self.far_hosts["a"]
         catcher = self.catchers["a"]
@@ -666,12 +672,15 @@ class LinkDownFullTagsBehindLocalCompletion(AtomicBase):
                 parked.append(self.issue(DIRECT, LINE * index + 8, Kind.SWAP, random_bytes(self.rng, 8)))
             else:
                 parked.append(self.read(DIRECT, LINE * index + 16, 8))
-        reads = []
-        for index in range(n_tag):
+        # reads of two pieces clear of the locked lines, then reads of single lines above them
+        size = 2 * self.read_piece("b")
+        first = -(-LINE * entries // size) * size
+        reads = [self.read(DIRECT, first + size * (index % 32), size) for index in range(outstanding // 2)]
+        waiting = []
+        for index in range(entries):
             dwords = self.rng.randint(1, 16)
             start = self.rng.randint(0, 16 - dwords)
-            reads.append(self.read(DIRECT, LINE * (entries + index) + 4 * start, 4 * dwords))
-        outstanding = n_tag - entries
+            waiting.append(self.read(DIRECT, first + 32 * size + LINE * index + 4 * start, 4 * dwords))
         ok = await self.env.engine.wait_until(
             lambda: len(far_host.atomics) >= entries and len(far_host.reads) >= outstanding, 60000)
         assert ok, (f"{len(far_host.atomics)} atomics and {len(far_host.reads)} reads reached host B, "
@@ -696,15 +705,14 @@ class LinkDownFullTagsBehindLocalCompletion(AtomicBase):
         assert ok, "the 4 KiB completion of BAR4 never started on TX A"
         began = self.cycle
         ctl_b.set_link(0)
-        tags = atomics + parked + reads
+        tags = atomics + parked + reads + waiting
         clock = DropClock(self, "a", catcher, tags)
         await self.env.engine.wait_until(lambda: not clock.waiting, 20 * CONTAINMENT)
         clock.stop()
         dropped = ctl_b.link_down_cycle
         assert dropped == began + 1, f"link B fell in cycle {dropped}, the completion began in cycle {began}"
 
-        groups = (("FetchAdds", atomics), ("parked", parked), ("reads", reads[:outstanding]),
-                  ("waiting", reads[outstanding:]))
+        groups = (("FetchAdds", atomics), ("parked", parked), ("reads", reads), ("waiting", waiting))
         last = {name: max((clock.ended[tag] for tag in group if tag in clock.ended), default=None)
                 for name, group in groups}
         local_end = catcher.got[local][-1][1] - dropped + 1 if catcher.got[local] else None
