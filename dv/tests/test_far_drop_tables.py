@@ -33,18 +33,20 @@ class DropTablesBase(AtomicBase):
         await self.quiet()
 
     async def fill_tags(self, atomics_first=True):
-        """One emulated FetchAdd on each of the first lock-entry lines and plain reads of other
-        lines. With `atomics_first` the FetchAdds' reads take tags and the plain reads the rest of
-        the table, otherwise the plain reads take every tag and the FetchAdds' reads wait for one."""
+        """One emulated FetchAdd on each of the first lock-entry lines and plain reads of two pieces
+        away from them. With `atomics_first` the FetchAdds' reads take tags and the plain reads the
+        rest of the table, otherwise the plain reads take every tag and the FetchAdds' reads wait
+        for one. The reads fill the table with fewer requests open than the credit hold allows."""
         far_host = self.far_hosts["a"]
         n_tag = self.env.params.n_tag
+        size = 2 * self.read_piece("b")
 
         def fetchadds():
             return [self.issue(FABRIC, LINE * index, Kind.FETCHADD, amount(index + 1))
                     for index in range(self.entries)]
 
         atomics = fetchadds() if atomics_first else []
-        reads = [self.read(DIRECT, 0x4000 + LINE * index, 64) for index in range(n_tag - len(atomics))]
+        reads = [self.read(DIRECT, 0x4000 + size * (index % 32), size) for index in range((n_tag - len(atomics)) // 2)]
         ok = await self.env.engine.wait_until(lambda: len(far_host.reads) >= n_tag, 60000)
         assert ok, f"{len(far_host.reads)} reads reached host B, {n_tag} expected"
         if not atomics_first:
