@@ -10,28 +10,45 @@ from test_atomics import FABRIC, LINE, REGION_LOG2, AtomicBase
 from test_far_drop_tables import FMT_TYPE_CPLD, SIDE_QUEUE, SYNC_BYTES, DropTablesBase, completion_tag
 from test_linkdown import CONTAINMENT, DropClock, amount
 
-OPEN_HOLD = 480
-OPEN_MOST = 560
+OPEN_HOLD = 448
+OPEN_MOST = 528
+# Seen at the ports, where up to 29 requests may have their last completion queued and not yet sent
+PORTS_HOLD = 476
+PORTS_MOST = 557
 CREDIT_QUIET = 300
-# Cycles that the bridge's count of open requests may be off from the ports. The specification
-# says only "a few cycles", so this is our reading of it, and the credit test logs the most it saw.
+# Cycles that the bridge's count of open requests may trail the ports. The specification says only
+# that it follows the TLPs by some cycles, so this is our reading of it, and the credit test logs
+# the most it saw.
 COUNT_LAG = 16
 HELD_ANSWERS = 100
 LINES = (1 << REGION_LOG2) // LINE
 
 
 class OpenCount:
-    """The requests of one host through the windows that are open at the ports, from the last
-    beat of the request on RX to the last beat of its final completion on TX, and the non-posted
-    header credits that come back while 480 or more of them are open. Each such return is
-    measured by its distance in cycles to the nearest cycle with fewer open, before or after."""
+    """The requests of one host through the windows that are unanswered at the ports, from the
+    last beat of the request on RX to the last beat of its final completion on TX, and the
+    non-posted header credits that come back meanwhile.
 
-    def __init__(self, test, side):
+    The bridge's own count of open requests ends a request when its last completion is queued
+    toward the requester, so it lies between the count at the ports and that count less the
+    requests that the far host has answered (`answered`, a call giving how many it has answered so
+    far) and that have not yet ended at the ports. We take that lower figure as the open count. A
+    credit that comes back while 448 or more are open, or 477 or more are unanswered at the ports,
+    is measured by its distance in cycles to the nearest cycle with fewer, before or after."""
+
+    def __init__(self, test, side, answered=None):
         self.engine = test.env.engine
         self.ctl = test.env.ctl[side]
+        self.far_ctl = test.env.ctl[FAR[side]]
         self.catcher = test.catchers[side]
+        self.answered = answered
+        self.answers = 0
+        self.far_serial = None
+        self.ended = 0
         self.open = set()
         self.peak = 0
+        self.settled = 0
+        self.settled_peak = 0
         self.returned = self.ctl.credits.returned["nph"]
         self.last_return = self.engine.cycle
         self.below = self.engine.cycle
@@ -54,23 +71,33 @@ class OpenCount:
     def count(self):
         return len(self.open)
 
+    def over(self):
+        return self.settled >= OPEN_HOLD or self.count > PORTS_HOLD
+
     def judge(self, until):
-        for returned, count in self.waiting:
+        for returned, count, settled in self.waiting:
             distance = min(returned - self.below, until - returned)
             self.farthest = max(self.farthest, distance)
             if distance > COUNT_LAG:
-                self.early.append((returned, count, distance))
+                self.early.append((returned, count, settled, distance))
         self.waiting = []
 
     def step(self, cycle):
-        self.open = {tag for tag in self.open if not self.catcher.done(tag)}
+        still = {tag for tag in self.open if not self.catcher.done(tag)}
+        self.ended += len(self.open) - len(still)
+        self.open = still
         self.peak = max(self.peak, self.count)
+        if self.answered is not None and self.far_ctl.rx_serial != self.far_serial:
+            self.far_serial = self.far_ctl.rx_serial
+            self.answers = self.answered()
+        self.settled = self.count - max(0, self.answers - self.ended)
+        self.settled_peak = max(self.settled_peak, self.settled)
         returned = self.ctl.credits.returned["nph"]
         if returned != self.returned:
             self.returned, self.last_return = returned, cycle
-            if self.count >= OPEN_HOLD:
-                self.waiting.append((cycle, self.count))
-        if self.count < OPEN_HOLD:
+            if self.over():
+                self.waiting.append((cycle, self.count, self.settled))
+        if not self.over():
             self.judge(cycle)
             self.below = cycle
 
@@ -137,7 +164,7 @@ class FarDropOpenLimit(DropTablesBase):
     then reads 4 KiB of BAR4 with the credit it kept, and link B drops in the cycle after the first
     beat of that read's single completion. The completion leaves whole, and every request toward B
     ends with one Completer Abort within 400 counted cycles of the drop. With more than 256 tags a
-    second round has host A stop at 479 open requests until every credit is back and then send on,
+    second round has host A stop at 447 open requests until every credit is back and then send on,
     so that the credit hold meets a burst of 63 requests."""
 
     host_options = {"a": {"max_read_req": 5}, "b": {}}
@@ -172,7 +199,7 @@ class FarDropOpenLimit(DropTablesBase):
         await self.prepare()
         rounds = [("on credits", None)]
         if self.env.params.n_tag > 256:
-            rounds.append(("credits kept from 479 open", OPEN_HOLD - 1))
+            rounds.append((f"credits kept from {OPEN_HOLD - 1} open", OPEN_HOLD - 1))
         problems = []
         for name, pause_at in rounds:
             found = await self.drop_round(name, pause_at)
@@ -199,6 +226,9 @@ class FarDropOpenLimit(DropTablesBase):
         sizes = {group: len(members) for group, members in groups.items()}
         self.log.info("OPEN_LIMIT far drop, %s: %d requests open toward B %s, at most %d", name, opened, sizes,
                       counter.peak)
+        problems = []
+        if counter.peak > OPEN_MOST:
+            problems.append(f"{name}: {counter.peak} requests open at once, at most {OPEN_MOST} allowed")
 
         # link B low in the cycle after the first beat of the 4 KiB completion
         local = self.tag()
@@ -225,7 +255,6 @@ class FarDropOpenLimit(DropTablesBase):
         self.log.info("OPEN_LIMIT far drop, %s: %d requests, last Completer Abort %s counted cycles after the drop, "
                       "last by group %s", name, len(tags), final, last)
 
-        problems = []
         if clock.waiting:
             problems.append(f"{name}: {len(clock.waiting)} of {len(tags)} requests never ended after the link drop")
         got = catcher.got[local]
@@ -245,13 +274,14 @@ class FarDropOpenLimit(DropTablesBase):
 
 class OpenLimitCredits(AtomicBase):
     """Host X sends reads of 1 to 16 dwords to distinct lines through a window as long as non-posted
-    header credits come back, and host Y answers none. At a build that can hold 480 requests toward
-    a side, the credits stop with 480 to 560 of them open, and a build below that stops only once
-    every tag is in use. At no time are more than 560 open. Host Y then answers enough of them
-    to bring the count below 480 and the credits come back. From the first credit back TX X is
-    held not ready while host Y answers 100 more, whose requests stay open, and host X sends on its
-    credits again. Once host Y has answered every read each credit has come back and every read
-    has its data."""
+    header credits come back, and host Y answers none. At a build that can hold 448 requests toward
+    a side, the credits stop with 448 to 528 of them open, and a build below that stops only once
+    every tag is in use. Host Y then answers enough of them to bring the count below 448 and the
+    credits come back. From the first credit back TX X is held not ready while host Y answers 100
+    more, whose requests stay unanswered at the ports, and host X sends on its credits again. No
+    credit comes back while 448 or more are open or 477 or more are unanswered at the ports, at no
+    time are more than 528 open or 557 unanswered at the ports, and once host Y has answered every
+    read each credit has come back and every read has its data."""
 
     host_options = {"a": {}, "b": {}}
     side = "a"
@@ -264,7 +294,7 @@ class OpenLimitCredits(AtomicBase):
         catcher = self.catchers[side]
         ctl = self.env.ctl[side]
         credits = ctl.credits
-        counter = OpenCount(self, side)
+        counter = OpenCount(self, side, lambda: sum(1 for pending in far_host.reads if pending.finished))
         holds = params.n_tag > 256
         name = self.name = f"host {side.upper()}, {params.n_tag} tags"
 
@@ -307,13 +337,18 @@ class OpenLimitCredits(AtomicBase):
         await self.wait(tags, side=side, timeout=40000)
         await self.quiet(timeout=60000)
         counter.stop()
-        self.log.info("OPEN_LIMIT %s: at most %d open, %d credits came back while 480 or more were open, the "
-                      "farthest %d cycles from a count below 480", name, counter.peak, len(counter.early),
+        self.log.info("OPEN_LIMIT %s: at most %d open and %d unanswered at the ports, %d credits came back while "
+                      "%d or more were open or %d or more unanswered, the farthest %d cycles from a count below",
+                      name, counter.settled_peak, counter.peak, len(counter.early), OPEN_HOLD, PORTS_HOLD + 1,
                       counter.farthest)
-        assert counter.peak <= OPEN_MOST, f"{name}: {counter.peak} requests open at once, at most {OPEN_MOST} allowed"
+        assert counter.settled_peak <= OPEN_MOST, \
+            f"{name}: {counter.settled_peak} requests open at once, at most {OPEN_MOST} allowed"
+        assert counter.peak <= PORTS_MOST, \
+            f"{name}: {counter.peak} requests unanswered at the ports at once, at most {PORTS_MOST} allowed"
         assert not counter.early, \
-            f"{name}: {len(counter.early)} credits came back while {OPEN_HOLD} or more requests were open, more " \
-            f"than {COUNT_LAG} cycles from a count below, first (cycle, open, cycles) {counter.early[0]}"
+            f"{name}: {len(counter.early)} credits came back while {OPEN_HOLD} or more requests were open or " \
+            f"{PORTS_HOLD + 1} or more unanswered at the ports, more than {COUNT_LAG} cycles from a count below, " \
+            f"first (cycle, unanswered, open, cycles) {counter.early[0]}"
         self.check_credits()
         shadow = self.shadow_of(side, FABRIC)
         for tag in tags:
@@ -324,12 +359,16 @@ class OpenLimitCredits(AtomicBase):
         self.finish()
 
     def check_stop(self, counter, when, holds):
-        """The credits have stopped: with the hold at most 560 and at least 480 open."""
+        """The credits have stopped: with the hold at most 528 open and 557 unanswered at the ports,
+        and at least 448 unanswered."""
         count = counter.count
-        self.log.info("OPEN_LIMIT %s, %s: credits stopped with %d requests open, at most %d so far", self.name, when,
-                      count, counter.peak)
-        assert counter.peak <= OPEN_MOST, \
-            f"{self.name}, {when}: {counter.peak} requests open at once, at most {OPEN_MOST} allowed"
+        self.log.info("OPEN_LIMIT %s, %s: credits stopped with %d requests unanswered at the ports and at least %d "
+                      "open, at most %d and %d so far", self.name, when, count, counter.settled, counter.peak,
+                      counter.settled_peak)
+        assert counter.settled_peak <= OPEN_MOST, \
+            f"{self.name}, {when}: {counter.settled_peak} requests open at once, at most {OPEN_MOST} allowed"
+        assert counter.peak <= PORTS_MOST, \
+            f"{self.name}, {when}: {counter.peak} requests unanswered at the ports at once, at most {PORTS_MOST} allowed"
         if holds:
             assert OPEN_HOLD <= count, f"{self.name}, {when}: credits stopped with only {count} requests open"
 
