@@ -10,6 +10,7 @@ from model.tlp import CPL_CA
 from bench import case
 from test_atomics import DIRECT, FABRIC, LINE, OFFSET_OF, operands
 from test_atomic_ages import AgeBase
+from test_far_open_limit import OPEN_HOLD
 from test_timeout import TimeoutBase
 
 
@@ -73,14 +74,19 @@ class SameTickReadTimeouts(TimeoutBase):
     (16 us at 512 tags) gives a tick of about twice the time the reads take to arrive, so most of
     them expire at one tick. The k-th read to end starts its Completer Abort at most k cycles past
     nine eighths of the period plus 64 cycles after it arrived. Three rounds start a third of a tick
-    apart."""
+    apart. Where the tags outnumber the open requests below the credit hold, host A stops at 447
+    reads until every credit is back and then sends the rest on its credits, 511 reads in all at
+    512 tags."""
 
     phases = 3
 
     async def scenario(self):
-        count = self.env.params.n_tag
+        n_tag = self.env.params.n_tag
+        ctl = self.env.ctl["a"]
+        burst = OPEN_HOLD - 1
+        count = min(n_tag, burst + ctl.credits.adv["nph"])
         await self.setup_reads(tags=count, hold=True)
-        period_us = max(2, count // 32)
+        period_us = max(2, n_tag // 32)
         await self.reg_write("a", REG_CPL_TIMEOUT, period_us)
         period = period_us * CYCLES_PER_US
         tick = period // 8
@@ -88,7 +94,13 @@ class SameTickReadTimeouts(TimeoutBase):
         problems = []
         for phase in range(self.phases):
             await to_phase(self, anchor + phase * tick // self.phases, tick)
-            items = [self.issue(0x40 * index + 4 * phase, 4, tag) for index, tag in enumerate(self.tags)]
+            items = [self.issue(0x40 * index + 4 * phase, 4, tag) for index, tag in enumerate(self.tags[:burst])]
+            if count > burst:
+                ok = await self.env.engine.wait_until(
+                    lambda: ctl.rx_idle_now() and ctl.credits.used["nph"] == ctl.credits.returned["nph"], 2000)
+                assert ok, f"phase {phase}: non-posted credits held back with {burst} reads open"
+                items += [self.issue(0x40 * index + 4 * phase, 4, tag)
+                          for index, tag in enumerate(self.tags[burst:], burst)]
             await self.sent(*items)
             hook = watch_bounds(self, self.catcher, dict(zip(self.tags, items)), period, f"phase {phase}")
             # nothing ends before the period, so the wait polls from then on
