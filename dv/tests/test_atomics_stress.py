@@ -14,6 +14,13 @@ def amount(value):
     return value.to_bytes(8, "little")
 
 
+def table_reads(test, tags):
+    """Reads of two pieces in the 16 KiB from 0x8000 of the direct window, which take `tags` tags
+    with half as many requests open."""
+    size = 2 * test.read_piece("b")
+    return [test.read(DIRECT, 0x8000 + size * (index % 16), size) for index in range(tags // 2)]
+
+
 @case("test_atomic_random_mix", timeout_us=60000)
 class AtomicRandomMix(AtomicBase):
     """Random atomics of every kind, native and emulated, and reads on four hot lines from host A,
@@ -167,9 +174,9 @@ class PostedFlowWithFullLockTable(AtomicBase):
 
 @case("test_atomic_containment_full_tables", timeout_us=60000)
 class AtomicContainmentFullTables(AtomicBase):
-    """Link B drops with every tag in use (held atomics on every lock entry and held reads), a full
-    side queue and more requests queued. Every request of host A completes with Completer Abort
-    within 400 cycles."""
+    """Link B drops with every tag in use (held atomics on every lock entry and held reads of two
+    pieces), a full side queue and more requests queued. Every request of host A completes with
+    Completer Abort within 400 cycles."""
 
     async def scenario(self):
         n_tag = self.env.params.n_tag
@@ -179,8 +186,7 @@ class AtomicContainmentFullTables(AtomicBase):
         await self.setup(hold=True, hold_atomics=True, tags=list(range(32, 32 + total + 8)))
         far_host = self.far_hosts["a"]
         atomics = [self.issue(DIRECT, LINE * index, Kind.FETCHADD, amount(1)) for index in range(entries)]
-        reads = [self.read(DIRECT, 0x8000 + 0x40 * (index % 256) + 0x4000 * (index // 256), 64)
-                 for index in range(n_tag - entries)]
+        reads = table_reads(self, n_tag - entries)
         ok = await self.env.engine.wait_until(
             lambda: len(far_host.atomics) >= entries and len(far_host.reads) >= n_tag - entries, 60000)
         assert ok, (f"{len(far_host.atomics)} atomics and {len(far_host.reads)} reads reached host B, "
@@ -225,8 +231,8 @@ class AtomicContainmentFullTables(AtomicBase):
 
 @case("test_atomic_containment_pending_writes", timeout_us=60000)
 class AtomicContainmentPendingWrites(AtomicBase):
-    """Every lock entry takes an emulated FetchAdd and every other tag a held read, with 32 more
-    atomics and 16 reads behind them. The FetchAdds' read data then arrives while egress B takes
+    """Every lock entry takes an emulated FetchAdd and every other tag a piece of a held read, with 32
+    more atomics and 16 reads behind them. The FetchAdds' read data then arrives while egress B takes
     nothing, so their writes wait there, and link B drops. Every request of host A ends within 400 cycles, the FetchAdds with their old
     value or Completer Abort, and none of their writes reaches host B."""
 
@@ -243,8 +249,7 @@ class AtomicContainmentPendingWrites(AtomicBase):
         far_host = self.far_hosts["a"]
         ctl_a, ctl_b = self.env.ctl["a"], self.env.ctl["b"]
         atomics = [self.issue(FABRIC, LINE * index, Kind.FETCHADD, amount(1)) for index in range(entries)]
-        reads = [self.read(DIRECT, 0x8000 + 0x40 * (index % 256) + 0x4000 * (index // 256), 64)
-                 for index in range(n_tag - entries)]
+        reads = table_reads(self, n_tag - entries)
         ok = await self.env.engine.wait_until(lambda: len(far_host.reads) >= n_tag, 60000)
         assert ok, f"{len(far_host.reads)} reads reached host B, {n_tag} expected"
         parked = [self.issue(FABRIC, LINE * (index % entries) + 16, Kind.FETCHADD, amount(3)) for index in range(32)]
