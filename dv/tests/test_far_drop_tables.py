@@ -129,8 +129,12 @@ class DropTablesBase(AtomicBase):
         await self.env.quiesce(timeout=50000, credits=False)
         far_host.reads.clear()
         far_host.atomics.clear()
-        self.env.ctl["b"].set_link(1)
+        ctl_b = self.env.ctl["b"]
+        dropped, back = ctl_b.link_down_cycle, self.cycle
+        ctl_b.set_link(1)
         await wait_side_back(self, "b")
+        self.log.info("link B back %d cycles after the drop, side B seen out of its down state %d cycles after the "
+                      "drop", back + 1 - dropped, self.cycle - dropped)
         # the model's findings wait for the end, so that every round is measured
         await self.env.quiesce(timeout=60000, credits=False)
 
