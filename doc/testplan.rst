@@ -123,7 +123,7 @@ Top-level tests
    * - N_LOCK emulated atomics to distinct lines, two per beat, expire together in the atomic engine with their writes held by TX B, at 2 and 3 us and eight phases of the tick: every one ends with Completer Abort and the k-th to end starts at most k cycles past its bound
      - ``test_atomic_full_table_timeouts``
      -
-   * - N_TAG reads that host B never answers, and N_LOCK emulated atomics each followed by a read, expire at one tick, in three phases: the k-th to end starts at most k cycles past its bound and no checker fires
+   * - One-dword reads on every tag that host B never answers (511 at 512 tags, where host A waits for its credits at 447 open reads), and N_LOCK emulated atomics each followed by a read, expire at one tick, in three phases: the k-th to end starts at most k cycles past its bound and no checker fires
      - ``test_same_tick_read_timeouts``, ``test_same_tick_mixed_timeouts``
      -
    * - Link-down containment with a full tag table within 400 cycles (DR10)
@@ -174,16 +174,16 @@ Top-level tests
    * - Host A fills the tag table with N_TAG / 2 reads of 1 KiB. With TX A not ready, host B answers every first piece and holds every second one, then link B drops and TX A is ready from then on. Every read gets at most its first 512 bytes and one Completer Abort within 400 counted cycles of the drop
      - ``test_drop_partial_reads_full_table``
      -
-   * - A native FetchAdd holds every lock entry, N_LOCK / 2 requests park behind them and N_TAG reads fill the tag table, so N_LOCK reads wait for a tag. Link B drops in the cycle after the first beat of a 4 KiB BAR4 completion has left on TX A. The completion leaves whole and every request ends with Completer Abort within 400 counted cycles (R3-2)
+   * - A native FetchAdd holds every lock entry, N_LOCK / 2 requests park behind them and reads of two pieces fill the tag table, so N_LOCK reads wait for a tag. Link B drops in the cycle after the first beat of a 4 KiB BAR4 completion has left on TX A. The completion leaves whole and every request ends with Completer Abort within 400 counted cycles (R3-2)
      - ``test_link_down_full_tags_behind_local_completion``
      - ``top.link.event``
    * - Every lock entry holds an emulated FetchAdd, same-line requests park and reads wait for a tag, with the FetchAdds' reads outstanding or themselves waiting for a tag; and a full table with 95 same-line requests parked or queued behind the side queue, behind a 4 KiB local completion. Every request ends within 400 counted cycles
      - ``test_far_drop_engine_and_tag_wait``, ``test_far_drop_parked_behind_local_completion``
      - ``top.link.event``
-   * - Host A sends N_TAG reads of 1 to 16 dwords, an emulated FetchAdd per lock entry, 32 reads and Swaps of those lines, and then more reads, each only when it holds a non-posted header credit besides one kept back, until no credit has come back for 300 cycles. Host B answers none. Link B drops in the cycle after the first beat of a 4 KiB BAR4 completion. Every request ends with one Completer Abort within 400 counted cycles. Above 256 tags a second round holds back the requests from 479 open until every credit is back, and then sends them on its credits
+   * - Host A sends N_TAG reads of 1 to 16 dwords, an emulated FetchAdd per lock entry, 32 reads and Swaps of those lines, and then more reads, each only when it holds a non-posted header credit besides one kept back, until no credit has come back for 300 cycles. Host B answers none. Link B drops in the cycle after the first beat of a 4 KiB BAR4 completion. Every request ends with one Completer Abort within 400 counted cycles. Above 256 tags a second round holds back the requests from 447 open until every credit is back, and then sends them on its credits
      - ``test_far_drop_open_limit``
      - ``top.link.event``
-   * - A host sends reads through a window as long as non-posted header credits come back, and the far host answers none. With 512 tags the credits stop with 480 to 560 requests open, with 256 tags or fewer only once every tag is in use, and never more than 560 are open. The far host then answers some and the credits come back, then it answers 100 more while the requester's TX is held not ready from the first credit back, which keeps them open. Once every read is answered every credit has returned. Both directions
+   * - A host sends reads through a window as long as non-posted header credits come back, and the far host answers none. With 512 tags the credits stop with 448 to 528 requests open, with 256 tags or fewer only once every tag is in use. No credit comes back while 448 or more are open or 477 or more are unanswered at the ports, and never are more than 528 open or 557 unanswered at the ports. The far host then answers some and the credits come back, then it answers 100 more while the requester's TX is held not ready from the first credit back, which keeps them open. Once every read is answered every credit has returned. Both directions
      - ``test_open_limit_credits``, ``test_open_limit_credits_mirror``
      -
    * - Link A drops while TX A holds a 184- or 512-byte write from host B open, 0 to 8 cycles after its first beat, for 1 to 60 cycles, with the source stalled in some rounds and TX ready low for 12 cycles after some short drops. The write ends normally within three cycles of the drop or with nullify, is still open at no point of a long drop, never lands, and a later write lands whole
@@ -569,7 +569,7 @@ works the end it runs at.
    * - ``test_posted_random_mix``
      - random posted traffic through window 0, on the build of that end
    * - ``test_full_tags_posted_flow``
-     - ``N_TAG`` reads fill the tag table, 64 more fill the crossing queue
+     - ``N_TAG`` / 2 reads of two pieces fill the tag table, 64 more fill the crossing queue
    * - ``test_link_down_full_tags``
      - the same full table at the link drop, 32 and 512 tags at the ends
    * - ``test_lookup_window``
@@ -577,7 +577,7 @@ works the end it runs at.
    * - ``test_all_windows``
      - window count from ``CAPS`` (2 or 8); at 2 the slot past the last window reads as reserved
    * - ``test_atomic_containment_full_tables``
-     - ``N_TAG`` from the build and the lock entries from ``CAPS``: 8 or 64 held atomics, the other tags held reads, 32 parked atomics
+     - ``N_TAG`` from the build and the lock entries from ``CAPS``: 8 or 64 held atomics, the other tags held reads of two pieces, 32 parked atomics
    * - ``test_atomic_containment_pending_writes``
      - the same tables with 8 or 64 emulated FetchAdds whose writes wait at egress B
    * - ``test_atomic_containment_pending_writes_backlog``
@@ -595,17 +595,17 @@ works the end it runs at.
    * - ``test_drop_partial_reads_full_table``
      - 16 or 256 reads of 1 KiB fill the 32 or 512 tags
    * - ``test_link_down_full_tags_behind_local_completion``
-     - 32 or 512 reads fill the tags behind 8 or 64 native FetchAdds, and 8 or 64 reads wait for a tag
+     - 12 or 224 reads of two pieces fill the tags left by 8 or 64 native FetchAdds, and 8 or 64 reads wait for a tag
    * - ``test_far_drop_engine_and_tag_wait``, ``test_far_drop_parked_behind_local_completion``
      - the tag table and 8 or 64 lock entries full, parked requests from ``CAPS``
    * - ``test_far_drop_open_limit``
      - 32 or 512 reads and 8 or 64 FetchAdds, the 32 same-line requests on 8 or 32 lines, then reads on the credits left
    * - ``test_open_limit_credits``, ``test_open_limit_credits_mirror``
-     - the credits stop once the 32 tags are in use, or at 480 to 560 open requests with 512 tags
+     - the credits stop once the 32 tags are in use, or at 448 to 528 open requests with 512 tags
    * - ``test_atomic_full_table_timeouts``
      - 8 or 64 emulated atomics, one per lock entry
    * - ``test_same_tick_read_timeouts``, ``test_same_tick_mixed_timeouts``
-     - 32 or 512 reads, and 8 or 64 atomics
+     - 32 or 511 reads, and 8 or 64 atomics
 
 The lock table and the synchronization memory add their tests at 8 and 64
 lock entries and at 16 and 256 KiB to the same list.
