@@ -454,8 +454,10 @@ class WindowDisableMidReadStream(ReadBase):
         await self.setup_reads(tags=count + after, hold=True)
         ctl_b.starve("np", True)
         before_tags, after_tags = self.tags[:count], self.tags[count:]
-        for index, tag in enumerate(before_tags):
-            self.issue(0x1000 * index + 0x40, self.rng.randint(1, 256), tag)
+        before = [self.issue(0x1000 * index + 0x40, self.rng.randint(1, 256), tag)
+                  for index, tag in enumerate(before_tags)]
+        # the write would pass reads that wait for credit at the controller
+        await self.sent(*before)
         disable = self.send("a", self.reg_write_tlp("a", win_reg(WIN, WIN_OFS_CTRL), WIN_LOG2 << 8), bar=0)
         for index, tag in enumerate(after_tags):
             self.issue(0x1000 * index + 0x800, 64, tag)
