@@ -33,18 +33,20 @@ class DropTablesBase(AtomicBase):
         await self.quiet()
 
     async def fill_tags(self, atomics_first=True):
-        """One emulated FetchAdd on each of the first lock-entry lines and plain reads of other
-        lines. With `atomics_first` the FetchAdds' reads take tags and the plain reads the rest of
-        the table, otherwise the plain reads take every tag and the FetchAdds' reads wait for one."""
+        """One emulated FetchAdd on each of the first lock-entry lines and plain reads of two pieces
+        away from them. With `atomics_first` the FetchAdds' reads take tags and the plain reads the
+        rest of the table, otherwise the plain reads take every tag and the FetchAdds' reads wait
+        for one. The reads fill the table with fewer requests open than the credit hold allows."""
         far_host = self.far_hosts["a"]
         n_tag = self.env.params.n_tag
+        size = 2 * self.read_piece("b")
 
         def fetchadds():
             return [self.issue(FABRIC, LINE * index, Kind.FETCHADD, amount(index + 1))
                     for index in range(self.entries)]
 
         atomics = fetchadds() if atomics_first else []
-        reads = [self.read(DIRECT, 0x4000 + LINE * index, 64) for index in range(n_tag - len(atomics))]
+        reads = [self.read(DIRECT, 0x4000 + size * (index % 32), size) for index in range((n_tag - len(atomics)) // 2)]
         ok = await self.env.engine.wait_until(lambda: len(far_host.reads) >= n_tag, 60000)
         assert ok, f"{len(far_host.reads)} reads reached host B, {n_tag} expected"
         if not atomics_first:
@@ -127,8 +129,12 @@ class DropTablesBase(AtomicBase):
         await self.env.quiesce(timeout=50000, credits=False)
         far_host.reads.clear()
         far_host.atomics.clear()
-        self.env.ctl["b"].set_link(1)
+        ctl_b = self.env.ctl["b"]
+        dropped, back = ctl_b.link_down_cycle, self.cycle
+        ctl_b.set_link(1)
         await wait_side_back(self, "b")
+        self.log.info("link B back %d cycles after the drop, side B seen out of its down state %d cycles after the "
+                      "drop", back + 1 - dropped, self.cycle - dropped)
         # the model's findings wait for the end, so that every round is measured
         await self.env.quiesce(timeout=60000, credits=False)
 
