@@ -929,7 +929,13 @@ The side leaves its down state when the flush is complete, ``link_up`` is
 high again and at least 16 cycles have passed since the side entered it. The
 flush can take longer than 400 cycles, because it lasts until no completion
 of the side's old link is left in the bridge, including the data of reads
-answered in full. A request that arrives after
+answered in full, and until every piece that was outstanding toward the side
+at the drop has been retired. The pieces that follow the first of a read cut
+short are retired one per cycle, possibly only after the aborts have left, so
+the flush can last 400 cycles plus one cycle per outstanding piece. For
+example, when 64 reads of 4 KiB hold all 512 tags at the drop, their 64 aborts
+leave first and the 448 later pieces are then retired one per cycle, so the
+flush may last up to 912 cycles. A request that arrives after
 ``link_up`` is high again but before the side has left its down state may be
 answered or not. Hosts enumerate the link again after it returns, which takes
 far longer than the flush. The drop is logged once as link down, and a TLP

@@ -278,7 +278,8 @@ outcome that the specification allows around them.
 * A request received while the far side may still be in its down state is
   forwarded or refused as peer down. The model takes that window to run from
   the return of the far link to four cycles after it, or to 400 cycles after
-  the drop if that is later, and further while a completion of a read that
+  the drop plus one cycle per piece outstanding toward the far side at the
+  drop if that is later, and further while a completion of a read that
   was outstanding toward the far side at the drop is still to leave. It
   accepts both outcomes and both error logs inside the window. A write it may have refused holds back no later TLP.
 * A request received within four cycles after the far link drops may be

@@ -204,6 +204,7 @@ class NtbModel:
         self.settle = [None, None]
         # reads of the far host whose completions were still to come at the drop; the flush waits for them
         self.flush_reads = [[], []]
+        self.drop_pieces = [0, 0]
         self.refused = [[], []]
         # poisoned requests through a window just before the far link fell, which may see the drop
         self.poisoned_recent = [[], []]
@@ -305,6 +306,8 @@ class NtbModel:
         for piece in self.tags_out[side].values():
             if not piece.closed:
                 self._terminate(piece.req, CPL_CA, "link down", deadline=self.containment_deadline(piece.req.side))
+        # the flush retires every outstanding piece, one per cycle after the first of a cut read
+        self.drop_pieces[side] = len(self.tags_out[side])
         self.tags_out[side].clear()
         self.flush_reads[side] = [req for req in self.requests[far].values()
                                   if not (req.done or req.optional or req.orphan)]
@@ -342,7 +345,8 @@ class NtbModel:
         self.link_change[side] = self.now
         # the down state ends when link_up is seen high and the flush is done, which may be later
         start = self.down_cycle[side] if self.down_cycle[side] is not None else self.now
-        self.settle[side] = max(self.now + LINK_SYNC_CYCLES, start + CONTAINMENT_CYCLES)
+        self.settle[side] = max(self.now + LINK_SYNC_CYCLES,
+                                start + CONTAINMENT_CYCLES + self.drop_pieces[side])
         self.doorbells.link_up(side, self.now)
         for cycle, requester, tlp, verdict, entry in self.refused[side]:
             if self.now - cycle <= LINK_SYNC_CYCLES:
