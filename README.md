@@ -8,7 +8,9 @@ starts per beat, runs on one 533 MHz clock shared with both controllers, and
 is written in SystemVerilog for the ASAP7 reference flow.
 
 This version is not release 1.0. Every unit is in RTL and tested, but the
-layouts of two units still miss setup at the slow corner (Known issues).
+layout of the completion rewriter still misses setup at the slow corner, and
+at the large end of the parameter ranges a far drop misses the link-down
+bound while the requester's TX stalls (Known issues).
 
 ```
               side A                                                    side B
@@ -50,8 +52,9 @@ protocol ("Protocol model"), the "Test plan" and the "Top-level testbench".
 - Ordering queues per side: crossing and local posted FIFOs with cut-through,
   non-posted queues, posted sequence numbers given at enqueue and shared with
   the atomic engine's writes, stamps for the PCIe passing rules, local-order
-  stamps, credit return, and a far-side flush that drains the crossing
-  requests too.
+  stamps, credit return, non-posted header credits held back while 448
+  requests of the side are open toward the far side, and a far-side flush
+  that drains the crossing requests too.
 - Egress per side: two TLPs per beat with one rotator each, two of one class
   where the first ends in segment 0, a start in every beat within the credits,
   posted writes in sequence order, modular credit checks, TLPs of up to 4096
@@ -169,15 +172,18 @@ that specification does.
 | 64-byte posted writes both ways on finite posted credits, 20,000 cycles | at least 95% of offered beats | 100.0% A to B, 100.0% B to A | `make -C dv targets` |
 | posted-write header latency, translation hit | at most 12 cycles | 11 for a write starting in segment 0, 12 for one starting in segment 1, aligned and unaligned | `make -C dv targets` |
 | hot address: 1024 64-bit FetchAdds to one BAR4 word | one per two cycles or better, distinct values, exact sum | 1.999 cycles each, values distinct, sum exact | `make -C dv test TESTS=test_sync_mem TESTCASE=test_sync_hot_address` |
-| link-down containment, full tag table | within 400 cycles | 90 cycles at 32 tags, 179 at 256, 307 at 512 (64 queued reads and a posted backlog) | `make test` (`test_link_down_full_tags` at the default and both ends) |
-| link-down containment, every tag, lock entry and side-queue slot in use | within 400 cycles | 64 cycles at the small end (32 tags, 8 lock entries), 161 at the default, 289 at the large end (512 tags, 64 lock entries) | `make test` (`test_atomic_containment_full_tables` at the default and both ends) |
-| link-down containment, every lock entry held by an emulated FetchAdd, alone and behind a posted backlog of the other host | within 400 cycles | 64 and 67 cycles at the small end, 186 and 189 at the default, 345 and 348 at the large end | `make test` (`test_atomic_containment_pending_writes` and `..._backlog` at the default and both ends) |
+| link-down containment, full tag table | within 400 cycles | 80 cycles at 32 tags, 151 at 256, 279 at 512 (reads of two pieces, 64 queued reads and a posted backlog) | `make test` (`test_link_down_full_tags` at the default and both ends) |
+| link-down containment, every tag, lock entry and side-queue slot in use | within 400 cycles | 56 cycles at the small end (32 tags, 8 lock entries), 146 at the default, 280 at the large end (512 tags, 64 lock entries) | `make test` (`test_atomic_containment_full_tables` at the default and both ends) |
+| link-down containment, every lock entry held by an emulated FetchAdd, alone and behind a posted backlog of the other host | within 400 cycles | 58 and 61 cycles at the small end, 161 and 164 at the default, 322 and 325 at the large end | `make test` (`test_atomic_containment_pending_writes` and `..._backlog` at the default and both ends) |
 | link-down containment, a read cut short behind the data of 60 to 102 answered reads | within 400 cycles | 18 counted cycles, one Completer Abort and no data | `make test` (`test_drop_partial_read_behind_data`) |
 | link-down containment, every tag holding the landed first piece of a read of 1 KiB | within 400 cycles | 73 counted cycles at 32 tags, 183 at 256, 311 at 512 | `make test` (`test_drop_partial_reads_full_table` at the default and both ends) |
-| link-down containment, full tag table with N_LOCK reads waiting for a tag, behind a 4 KiB local completion begun at the drop | within 400 cycles | 88 counted cycles at the small end, 218 at the default, 370 at the large end (608 requests) | `make test` (`test_link_down_full_tags_behind_local_completion` at the default and both ends) |
-| link-down containment, full tag and lock tables with the FetchAdds' reads waiting for a tag, and with same-line requests parked or queued behind a 4 KiB local completion | within 400 cycles | 96 and 167 counted cycles at the small end, 206 and 241 at the default, 347 (677 requests) and 368 (607 requests) at the large end | `make test` (`test_far_drop_engine_and_tag_wait`, `test_far_drop_parked_behind_local_completion` at the default and both ends) |
+| link-down containment, full tag table with N_LOCK reads waiting for a tag, behind a 4 KiB local completion begun at the drop | within 400 cycles | 87 counted cycles at the small end (32 requests), 203 at the default (192), 336 at the large end (384) | `make test` (`test_link_down_full_tags_behind_local_completion` at the default and both ends) |
+| link-down containment, full tag and lock tables with the FetchAdds' reads waiting for a tag or at the far host, and with same-line requests parked or queued behind a 4 KiB local completion | within 400 cycles | 85 and 162 counted cycles at the small end, 140 and 194 at the default, 273 (421 requests) and 328 (383) at the large end | `make test` (`test_far_drop_engine_and_tag_wait`, `test_far_drop_parked_behind_local_completion` at the default and both ends) |
+| link-down containment, every request a host can open toward one side on its credits, behind a 4 KiB local completion begun at the drop | within 400 cycles | 181 counted cycles at the small end (140 requests), 280 at the default (388), 293 (455) and 320 (510, credits gathered one request short of the hold) at the large end | `make test` (`test_far_drop_open_limit` at the default and both ends) |
+| link-down containment, as many requests as the credits let in, behind a 4 KiB local completion and five answered 512-byte reads, both directions | within 400 cycles | 135 to 159 counted cycles at the small end, 244 to 289 at the default, 326 and 351 (510 requests) at the large end; with the requester's TX ready low three tenths of the time after the drop, 440 at the large end (fails, Known issues) | `make test` (`test_far_open_worst_*` at the default and both ends) |
+| requests open toward one side (interface specification, "Receive credits") | non-posted header credits held from 448 open requests, at most 528 open | credits stop at 455 open, at most 517 unanswered at the ports with answers held at TX, no credit back while 448 were open, both directions | `make test` (`test_open_limit_credits`, `..._mirror` at the large end) |
 | N_LOCK emulated atomics expiring together in the atomic engine, writes held, 2 and 3 us, eight phases | the k-th to end at most k cycles past the timeout bound | worst 7 cycles past the bound at k 64 (large end), 47 cycles inside it at k 8 (small end) | `make -C dv params-ends` (`test_atomic_full_table_timeouts`) |
-| 512 reads, and 64 emulated atomics with 64 reads, expiring at one tick, three phases | the k-th to end at most k cycles past the timeout bound | worst 48 cycles inside the bound (reads), 45 past it within k (mixed) | `make -C dv params-ends` (`test_same_tick_read_timeouts`, `test_same_tick_mixed_timeouts`) |
+| 511 reads, and 64 emulated atomics with 64 reads, expiring at one tick, three phases | the k-th to end at most k cycles past the timeout bound | worst 48 cycles inside the bound (reads), 45 past it within k (mixed) | `make -C dv params-ends` (`test_same_tick_read_timeouts`, `test_same_tick_mixed_timeouts`) |
 | 64-byte reads through a window, 10,000 cycles | not specified | 0.666 completions per cycle, the TX line rate of 64-byte completions | `make -C dv targets` |
 | one-dword register reads back to back, 10,000 cycles | not specified | 0.857 completions per cycle | `make -C dv targets` |
 | line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 98.6% (6,011 of 6,099 lines) | `make coverage` |
@@ -186,21 +192,22 @@ that specification does.
 
 ### Synthesis
 
-`make synth` of the whole default build on commit 1ade92b gives 1,232,822
-cells, of which 292,076 are registers, and 148 RAM macros. With ideal clocks
-before any repair the worst setup slack is -615.0 ps, inside side B's egress
-(the tracker head's read pointer into the scheduler's open-TLP flags), and
-the worst path between units misses by 197.6 ps (side A's error unit into
-its tracker's splitter, `err_trk_cpl_down`). These figures count every wire
-by its fan-out before buffering. The layout estimate of synthesis, which
+`make synth` of the whole default build on commit 9e9348e gives 1,236,945
+cells, of which 292,112 are registers, and 148 RAM macros. With ideal clocks
+before any repair the worst setup slack is -756.5 ps, inside side B's egress
+(the tracker head's read pointer into the scheduler's issue flags), and the
+worst path between units misses by 214.3 ps (side A's request-path
+configuration register into side B's egress scheduler). These figures count
+every wire by its fan-out before buffering, and they move by tens of
+picoseconds between commits that change almost nothing, so single paths
+should not be compared between runs. The layout estimate of synthesis, which
 adds placed wires, the clock tree and the buffers that layout will insert,
-meets the clock by 35 ps, and every path between units has at least 43.4 ps
-of slack by it. The run took 5 minutes 53 seconds and 9.2 GiB with
-`SYNTH_THREADS=4`. "Synthesis and layout" gives the worst paths between
-units with their budget rows from the run on d12f345, and the gate-level
-runs, which were not repeated on 1ade92b.
+meets the clock by 62 ps, and every path between units has at least 70.4 ps
+of slack by it. The run took 6 minutes and 8.9 GiB with `SYNTH_THREADS=4`.
+"Synthesis and layout" gives the worst path from each unit into another
+with its budget row.
 
-The synthesized netlist of the small build (944,603 cells) of d12f345 passes
+The synthesized netlist of the small build (943,050 cells) of 9e9348e passes
 `make netlist-test` (the smoke test and FetchAdds to one address from both
 hosts) and `make netlist-reset-x` (every control output known after reset and
 through a first transfer, 269 cycles checked).
@@ -212,19 +219,18 @@ through a first transfer, 269 cycles checked).
 request path is laid out as its four sub-units at the default build (256
 tags, 32 lock entries), and their proofs start from reset. Each row below
 gives the last layout of its unit and the make target that ran it, with two
-cores a unit. The tracker and the atomic engine were laid out on commit
-1ade92b. The other units were laid out on earlier commits of the release
-whose RTL of those units is the same as in 1ade92b, and none of them
-contains a file of the tracker or the engine ("Synthesis and layout",
-section "Layouts of the integrated RTL", has every run with its commit and
-run time). No unit has a router DRC or antenna violation, an open net or a
-capacitance violation, and only the rewriter has slew violations.
+cores a unit. The ordering queue, the tracker and the atomic engine were laid
+out on commit 9e9348e. The other units were laid out on earlier commits whose
+RTL of those units is the same as in 9e9348e ("Synthesis and layout", section
+"Layouts of the integrated RTL", has every run with its commit and run time).
+No unit has a router DRC or antenna violation, an open net or a capacitance
+violation, and only the rewriter has slew violations.
 
 | Unit | Setup WC / BC (ps) | Hold WC / BC (ps) | Routed netlist equal to RTL | Make target |
 |---|---|---|---|---|
 | ingress parser | +69.6 / +154.8 | +22.3 / +10.9 | proved | `make pnr` |
 | translation | +51.6 / +144.1 | +23.6 / +10.3 | proved | `make pnr` |
-| ordering queue | -7.5 / +93.0 | +1.0 / +3.8 | proved | `make pnr` |
+| ordering queue | +1.3 / +83.1 | +23.5 / +19.3 | proved | `make pnr-unit PNR_TOP=edy_ord_queue` |
 | egress | +19.0 / +123.9 | +7.2 / +9.8 | proved | `make pnr` |
 | local completer | +89.0 / +165.9 | +18.8 / +11.4 | proved | `make pnr` |
 | local posted split | +21.5 / +76.7 | +21.0 / +15.3 | proved | `make pnr` |
@@ -233,20 +239,22 @@ capacitance violation, and only the rewriter has slew violations.
 | error unit | +80.7 / +159.4 | +17.7 / +11.5 | proved | `make pnr` |
 | register file | +23.1 / +122.9 | +26.2 / +14.6 | proved | `make pnr` |
 | lock stage, 32 entries | +56.7 / +146.7 | +14.5 / +10.0 | proved from reset | `make pnr` |
-| tracker, 256 tags | +56.8 / +95.8 | +33.7 / +12.3 | proved from reset | `make pnr-unit PNR_TOP=edy_np_track` |
-| atomic engine, 32 entries | +34.9 / +84.9 | +20.9 / +12.3 | proved from reset | `make pnr-unit PNR_TOP=edy_atomic` |
+| tracker, 256 tags | +60.4 / +96.2 | +24.4 / +13.4 | proved from reset | `make pnr-unit PNR_TOP=edy_np_track` |
+| atomic engine, 32 entries | +24.6 / +81.5 | +15.1 / +11.7 | proved from reset | `make pnr-unit PNR_TOP=edy_atomic` |
 | completion rewriter, 256 tags | -52.1 / +110.3 | +30.3 / +4.6 | proved from reset | `make pnr` |
 
-Two units miss setup at WC. The ordering queue misses by 7.5 ps on a flop
-output toward the register file (`oq_regs_post`), whose budget is counted
-from a register near the earliest leaf of its clock tree while the launching
-flop sits later in it. A second run with a setup margin of 15 ps in its
-timing repair missed by 9.2 ps. The rewriter, whose RTL did not change,
-misses by 52.1 ps from its input `trk_rw_abort` into its abort buffer, with
-2 slew violations, for the same reason and behind hold buffers that the
-repair after global routing adds. Its two runs on the earlier release missed
-by 48.4 ps and, without that repair, by 32.2 ps with hold missed by 3.8 ps.
-Both units are in Known issues.
+The ordering queue meets timing only with one more timing repair on its
+extracted route (`PNR_ROUTED_REPAIR` in the Makefile). Without it, its flop
+outputs toward the egress missed setup by 10.2 ps and an input from
+translation missed hold by 10.0 ps at WC, because its port registers sit up to
+40 ps later in its clock tree than the register that the port delays count
+from, and the estimates before the route saw less of that skew. The rewriter,
+whose RTL did not change, misses by 52.1 ps from its input `trk_rw_abort`
+into its abort buffer, with 2 slew violations, for the same reason and behind
+hold buffers that the repair after global routing adds. Its two runs on the
+earlier release missed by 48.4 ps and, without that repair, by 32.2 ps with
+hold missed by 3.8 ps. The repair on the extracted route was not tried on the
+rewriter. The rewriter is in Known issues.
 
 ### Verification
 
@@ -338,6 +346,7 @@ in its commit message.
 | A read cut short by a far drop waited behind the landed data of every other read, up to 876 counted cycles, and a full table of such reads took 1,215 | tracker service | `test_drop_partial_read`, `test_far_down_cut_reads_full_table` (unit) |
 | `ERR_HDR_LOG` held a header rebuilt from its decode, without LN and the low address bits | parser, error unit | `test_error_log_header_as_received`, `test_header_log` (unit) |
 | A TLP with a bad header that also ended bad was logged by its header, and a runt logged the dwords after its end | parser, translation | `test_bad_header_marked_err`, `test_runt` (unit) |
+| At the large end a host could have 676 requests open toward one side, too many to end within 400 counted cycles of a far drop behind a 4 KiB local completion (the last began at 404) | ordering queue, tracker | `test_far_drop_open_limit`, `test_np_credit_hold` and `test_open_count_every_end` (unit) |
 
 The tracker's bound checker charged requests that expired before they had a
 tag against the tracker's own share (`test_tag_wait_timeouts`), and the
@@ -422,33 +431,56 @@ TESTS=test_random_long SEED=N`, 40 cases), beside seed 1 in CI. Seeds 7 to
 
 Each line gives the issue and its reason.
 
-- Timing sign-off is not complete, so this is not release 1.0. Two units
-  miss setup at WC (`make pnr`, `make pnr-unit`, Layout above): the ordering
-  queue by 7.5 ps on a flop output (9.2 ps in a second run with a setup
-  margin in its repair), and the completion rewriter by 52.1 ps from its
-  inputs from the tracker, with 2 slew violations (48.4 ps and 32.2 ps with
-  hold missed by 3.8 ps in its two runs on the earlier release, whose RTL of
-  the unit is the same). In both, the cost comes from the clock tree and the
-  hold repair, not from logic depth. The port delays are counted from one
+- Timing sign-off is not complete, so this is not release 1.0. The
+  completion rewriter misses setup at WC by 52.1 ps from its inputs from the
+  tracker, with 2 slew violations (`make pnr`, Layout above; 48.4 ps, and
+  32.2 ps with hold missed by 3.8 ps, in its two runs on the earlier release,
+  whose RTL of the unit is the same). The cost comes from the clock tree and
+  the hold repair, not from logic depth: the port delays are counted from one
   register near the earliest leaf of a unit's clock tree, while the flops at
-  the ports of these two large units sit up to 65 ps later in it, and the
-  hold repair after global routing buffers paths that the routed netlist
-  does not need. Counting the budgets from the tree's mean latency was not
-  tried, because it changes the constraints of every unit. The whole top
+  the rewriter's ports sit up to 65 ps later in it. The repair on the extracted
+  route that closed the ordering queue was not tried on the rewriter, and the
+  ordering queue meets setup at WC by only 1.3 ps with it. The whole top
   level was not laid out.
 - The whole design misses the clock with ideal clocks before repair
-  (`make synth` on 1ade92b, Synthesis above): by 615.0 ps inside side B's
-  egress, and by up to 197.6 ps on paths between units (side A's error unit
-  into its tracker's splitter). Synthesis's layout estimate meets the clock
-  by 35 ps, with 43.4 ps or more on every path between units, but no layout
-  of the whole design confirms it.
+  (`make synth` on 9e9348e, Synthesis above): by 756.5 ps inside side B's
+  egress, and by up to 214.3 ps on paths between units (side A's request-path
+  configuration register into side B's egress scheduler). Synthesis's layout
+  estimate meets the clock by 62 ps, with 70.4 ps or more on every path
+  between units, but no layout of the whole design confirms it.
 - The synthesized netlist of the top level is simulated only at the small end
   of every parameter range, with cell models written from the libraries'
   functions and without delays (`make netlist-test`, `make netlist-reset-x`),
   because the default build's netlist needs more memory in the simulator
   than this machine can spare.
-- The design is large: 1,232,822 cells and 292,076 registers in the
+- The design is large: 1,236,945 cells and 292,112 registers in the
   synthesis of the whole default build.
+- At the large end (512 tags, 64 lock entries) a far drop misses the
+  link-down bound when the requester's TX ready is low part of the time
+  afterwards: with 510 requests open, 16 reads answered in full and ready low
+  three tenths of the time, 14 of the answers leave between the Completer
+  Aborts and the last abort starts 440 counted cycles after the drop
+  (`test_far_open_worst_stalled_link_b` and `_link_a`, listed in
+  `dv/known_failures.txt`). After each stall the tracker's abort lanes, which
+  stop reading the record RAM while they wait for the rewriter, lose a cycle
+  as they refill, the egress's abort queue is empty for one beat, and an
+  answered read's completion takes it. The specification lets only the
+  completions already queued leave first. Letting a waiting lane read again
+  once the rewriter's ready returns (`edy_np_serve`) would close the gap but
+  was not made in this change. The default build and the small end pass.
+- The bridge holds back a side's non-posted header credits while 448 of its
+  requests toward the far side are open, so a host whose far side answers
+  nothing cannot read the bridge's registers or BAR4 until enough of those
+  requests end, at worst by their completion timeout (interface
+  specification, "Receive credits"). Builds of up to 256 tags never hold
+  them.
+- At 512 tags a full tag table can only be reached with reads that take more
+  than one tag, because the credit hold keeps the open requests below 529.
+  The containment tests at the large end fill it with reads of two pieces.
+- The link-down bound is sized for 528 open requests behind the completions
+  that may leave first, about 106 beats at most. The tests reach 510 open
+  requests, but no more than 98 counted beats of completions ahead of the
+  aborts, so the worst case of the specification is argued, not run.
 - The link-down bound of 400 cycles counts only the cycles in which the
   requester's controller accepts a beat, because the bridge can send nothing
   while that controller stalls (interface specification, "Link down").
@@ -563,7 +595,8 @@ Each line gives the issue and its reason.
   because the whole top-level suite takes over ten minutes there, most of it
   in `test_targets`. `make -C dv sim-test` runs all of them.
 - The reference model takes the far side as possibly down for 400 cycles
-  after its drop, or longer while reads of the old link are still open. The
+  after its drop plus one cycle per piece then outstanding toward it, or
+  longer while reads of the old link are still open. The
   interface specification lets that side's flush, and so its down state,
   last until no completion of the old link is left in the bridge ("Link
   down"). A refusal as peer down outside the model's window would be reported
