@@ -111,6 +111,12 @@ then a local completion of 1020 dwords starts in segment 0 and fills the next 64
 66th beat the posted head starts. The bound follows the longest local completion, which is the
 requester's Max_Payload_Size of up to 4096 bytes.
 
+Both egress proofs run abc pdr twice side by side, with and without its anytime schedule, and
+take the first answer. The anytime schedule gives the prover time slices, so its run length
+depends on the load of the machine: ``tx_sched_aborts`` took 420 s in one run and passed the
+3,600 s limit in another, while the same proof without the schedule took 330 s and ``tx_sched``
+without it took 840 s against 229 s with it.
+
 The SVA ``a_posted_not_blocked`` in ``edy_tx_arb_chk`` counts the same beats with the same bound.
 The older ``a_posted_progress`` counts cycles of controller ready with a bound of 160 (the rest
 of an open 4096-byte write, the 65 beats and the packer's four beats). It counts neither a write
@@ -572,13 +578,13 @@ Results
      - 139 s
    * - ``tx_sched``, posted waits at most 65 beats
      - ``edy_tx_sched`` and ``edy_tx_split``, all five sources
-     - abc pdr
+     - abc pdr, two runs side by side
      - unbounded
      - pass
      - 1,008 s
    * - ``tx_sched_aborts``, the same with aborts
      - as above, abort path free
-     - abc pdr
+     - abc pdr, two runs side by side
      - unbounded
      - pass
      - 970 s

@@ -4,6 +4,7 @@ mode prove
 
 [engines]
 abc pdr
+abc pdr -l
 
 [script]
 read_slang edy_pkg.sv edy_tx_pkg.sv edy_tx_split.sv edy_tx_facts.sv edy_tx_pick.sv edy_tx_take.sv edy_tx_beat.sv edy_tx_sched.sv edy_tx_posted_chk.sv edy_tx_sched_formal.sv -G FREE_ABORTS=1 --top edy_tx_sched_formal

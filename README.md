@@ -186,8 +186,8 @@ that specification does.
 | 511 reads, and 64 emulated atomics with 64 reads, expiring at one tick, three phases | the k-th to end at most k cycles past the timeout bound | worst 48 cycles inside the bound (reads), 45 past it within k (mixed) | `make -C dv params-ends` (`test_same_tick_read_timeouts`, `test_same_tick_mixed_timeouts`) |
 | 64-byte reads through a window, 10,000 cycles | not specified | 0.666 completions per cycle, the TX line rate of 64-byte completions | `make -C dv targets` |
 | one-dword register reads back to back, 10,000 cycles | not specified | 0.857 completions per cycle | `make -C dv targets` |
-| line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 98.6% (6,011 of 6,099 lines) | `make coverage` |
-| branch coverage of the same files | at least 90% | 98.7% (4,811 of 4,873 branches) | `make coverage` |
+| line coverage of the RTL, top-level suite (RAM models and bound checkers left out, nothing excluded) | at least 90% | 98.5% (6,065 of 6,155 lines) | `make coverage` |
+| branch coverage of the same files | at least 90% | 98.7% (4,850 of 4,915 branches) | `make coverage` |
 | cover points named in the test plan | every bin with a goal hit | 23 points, every bin with a goal hit | `make coverage` |
 
 ### Synthesis
@@ -627,10 +627,12 @@ Each line gives the issue and its reason.
   stalls also holds the far side down longer. The part of that flush which
   waits for a crossing request still arriving in the steering stage has no
   test of its own.
-- The two egress proofs take 638 s to 2,252 s each (`make formal`; the
-  longest on a machine loaded by other work), against
-  150 s at the earlier bound of 9 beats, because local completions of up to 4096
-  bytes are now in their reach. The proof time limit is 3,600 s.
+- The two egress proofs take minutes to an hour (`make formal`), because
+  local completions of up to 4096 bytes are in their reach. abc pdr's
+  anytime schedule makes the run length depend on the machine's load: one
+  `.ci/run` stopped `tx_sched_aborts` at the limit of 3,600 s, where other
+  runs took 420 s. Both proofs now run the prover with and without that
+  schedule side by side and take the first answer.
 - Two cases of the link-down bound from the design review ("Design review",
   R3-3 and R3-5) have no test: a requester whose root port returns
   completion credit slowly, and a zero-length read cut short by a drop.
