@@ -411,21 +411,17 @@ wait behind any read-modify-write.
 
 #### Regression
 
-On the current RTL (1ade92b and the documents after it), the top-level
-suite of `make -C dv test` passed all 171 of its test cases, `make -C dv
-params-ends` passed, the read path's unit tests passed in all five builds,
-`make lint` was clean and `make formal` passed all 17 proofs. A whole
-`.ci/run` was not run on it before this landing. `make test` passed 918
-test cases in the last `.ci/run`, on commit fcbf94a,
-with no known failure listed in `dv/known_failures.txt`. `make lint` and
-`make elab` are clean, and `make formal` passed all 17 proofs, the longest
-(the egress's posted wait) in 1,252 s of the 2,400 s limit of that run.
-The two egress proofs took 638 s to 1,252 s each over three runs of `.ci/run`. The
-top-level tests ran on the simulator of `tools/` only for the modules of
-`SIM_TESTS`. Outside CI, `test_random_long` passed in all eight of its
-cases at seeds 2 to 6 on the release RTL (`make -C dv test
-TESTS=test_random_long SEED=N`, 40 cases), beside seed 1 in CI. Seeds 7 to
-12, which passed on the earlier release, were not run on this one.
+A whole `.ci/run` on a clean clone of commit 382a988 passed: `make test`
+passed 978 test cases, with the two known failures listed in
+`dv/known_failures.txt` (the far drop with a stalling requester at the large
+end, Known issues), `make lint` and `make elab` are clean, `make mutants`
+killed 38 of its 40 rows (m04 proved equivalent, m34 waived), `make coverage`
+passed, and `make formal` passed all 17 proofs, `tx_sched_aborts` in 336 s
+and `tx_sched` in 785 s. The run before it, on the parent commit,
+passed every step but `make formal`, whose `tx_sched_aborts` reached the
+3,600 s limit (see Known issues). The top-level tests ran on the simulator of
+`tools/` only for the modules of `SIM_TESTS`. `test_random_long` ran only at
+seed 1, in CI; its seeds 2 to 12 were not run on this RTL.
 
 ## Known issues
 
