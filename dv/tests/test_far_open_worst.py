@@ -9,7 +9,7 @@ from model.tlp import CPL_CA, CPL_SC
 from bench import BAR_OF_INDEX, FAR, HOST_ID, case, random_bytes
 from test_atomic_ages import wait_side_back
 from test_atomics import DIRECT, FABRIC, LINE, AtomicBase
-from test_linkdown import CONTAINMENT, DropClock, amount
+from test_linkdown import CONTAINMENT, DropClock, amount, completion_starts
 from test_long_tlps import set_mps
 
 SYNC_BYTES = 4096
@@ -116,15 +116,8 @@ class FarOpenWorstBase(AtomicBase):
         await self.env.engine.wait_until(ctl_far.rx_idle_now, 1000)
 
         # far link low in the cycle after the local completion's first beat
-        def first_beat():
-            item = ctl.tx_open
-            if item is None or item.start_cycle != self.cycle:
-                return False
-            header = Tlp.from_words(item.words[:4])
-            return header.is_cpl and header.tag == local
-
         ctl.tx_backpressure = Policy(self.rng, 0.0, 1)
-        ok = await self.env.engine.wait_until(first_beat, 5000)
+        ok = await self.env.engine.wait_until(completion_starts(self, ctl, local), 5000)
         assert ok, f"{name}: the 4 KiB completion of BAR4 never started on TX {side.upper()}"
         began = self.cycle
         ctl_far.set_link(0)

@@ -354,6 +354,19 @@ def amount(value, size=8):
     return value.to_bytes(size, "little")
 
 
+def completion_starts(test, ctl, tag):
+    """A condition that holds in the cycle in which the completion of `tag` starts on ctl's TX."""
+
+    def starts():
+        item = ctl.tx_open
+        if item is None or item.start_cycle != test.cycle:
+            return False
+        header = Tlp.from_words(item.words[:4])
+        return header.is_cpl and header.tag == tag
+
+    return starts
+
+
 @case("test_requester_link_bounce_parked", timeout_us=30000)
 class RequesterLinkBounceParked(AtomicBase):
     """Same-line atomics and a read of host A are parked behind an emulated FetchAdd whose read
@@ -694,14 +707,7 @@ class LinkDownFullTagsBehindLocalCompletion(AtomicBase):
         local = self.tag()
         self.send("a", mem_read(self.bar("a", 4), 4096, HOST_ID, local), bar=4)
 
-        def first_beat():
-            item = ctl_a.tx_open
-            if item is None or item.start_cycle != self.cycle:
-                return False
-            header = Tlp.from_words(item.words[:4])
-            return header.is_cpl and header.tag == local
-
-        ok = await self.env.engine.wait_until(first_beat, 5000)
+        ok = await self.env.engine.wait_until(completion_starts(self, ctl_a, local), 5000)
         assert ok, "the 4 KiB completion of BAR4 never started on TX A"
         began = self.cycle
         ctl_b.set_link(0)
